@@ -409,3 +409,27 @@ ga_seq removes it with a ``seq_job_pop`` pulse. ga_seq offers a result on
 ``regs_res_ready`` is high on the same cycle. ``reg_abort`` (pulse) starts
 an abort. ga_seq holds ``seq_abort_busy`` until the last ABORTED result is
 accepted, then pulses ``seq_abort_done``.
+
+10 Acceptance figures
+=====================
+
+The double-precision search of the reference model runs the algorithm of
+sections 3 to 7 without rounding, truncation, tables or scaling. It keeps
+the 2-bit port samples, the 2-bit requantization, the integer NCO phases
+and the magnitude formula of 6.1, with exact sine and cosine of the NCO
+phase.
+
+Agreement is measured on the captured 2-bit samples of the block itself. A
+trial agrees when the code phase is within one sample (circularly) and the
+bin equals that of the double-precision search on the same samples. When
+the true Doppler lies exactly between two bins, either neighbour is a
+correct bin against the signal's truth, and the hardware reports the one
+with the larger exponent-aligned first peak.
+
+Loss is measured on identical port samples through both whole chains. In
+each capture the true cell is the injected code phase in the bin nearest
+the injected Doppler. Its detection statistic is the true cell's value
+minus the mean of the bin's values outside the exclusion range, divided by
+their standard deviation. The statistic is averaged over the captures of
+each chain before conversion to dB, and the loss is the double chain's
+mean over the fixed-point chain's, in dB, reported with its standard error.

@@ -1,0 +1,119 @@
+.. ============================================================================
+.. design_review.rst : findings against the plan and their cover
+.. ============================================================================
+
+============================
+Geirrod-ACQ design review
+============================
+
+1 Findings
+==========
+
+The plan of the block was reviewed from the requirements and the plan
+alone, by working concrete cases through it. Each finding that could be
+shown is listed below with its severity, the fix now in the design, and the
+test or run that covers it. The last column says whether that test runs in
+the current suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - cover
+     - status
+   * - R1
+     - A double-precision model with its own front end requantizes about 14%
+       of captured samples differently from a 16-phase mixer, so about 15% of
+       45 dB-Hz trials disagree with the hardware.
+     - high
+     - The agreement figure compares the hardware with the double-precision
+       search on the same captured 2-bit samples. The loss figure compares
+       whole chains on identical port samples.
+     - agreement run, loss run
+     - not yet run
+   * - R2
+     - A 32-phase replay table gives 4.5% to 5.2% disagreement on identical
+       captures, an 8-bit code spectrum about 0.4%, and an exact magnitude in
+       the double model about 4.5%.
+     - high
+     - 1,024-phase replay table of 12-bit amplitude, 12-bit code spectrum
+       components, the same alpha-max-plus-beta-min in both model modes.
+     - agreement run, table sweep
+     - not yet run
+   * - R3
+     - P10 reads a word every second cycle. With an even read-to-write
+       latency a write and a read meet on one bank.
+     - medium
+     - Every pass has an odd read-to-write latency, P10 included.
+     - bank assertion in every simulation, FFT testbench, bank proof
+     - assertion and FFT testbench run
+   * - R4
+     - A scan of one value per cycle takes 4,096 cycles against the 1,200
+       counted in the budget.
+     - low
+     - The scan reads one 72-bit row per cycle, about 1,030 cycles.
+     - cold-start cycle measurement
+     - not yet run
+   * - R5
+     - With both peaks zero the ratio rule reads 0 >= 0 and flags a
+       detection, also on NO_CAPTURE and ABORTED results.
+     - low
+     - A detection needs a non-zero first peak and status OK.
+     - top_no_capture, threshold and all-zero tests
+     - partly run
+   * - R6
+     - The rule that no logic reads a word not written by the current job
+       is false for a reused capture and for result rows.
+     - low
+     - No word is read unless written since reset and since the last event
+       that invalidates it.
+     - capture and accumulator assertions, capture reuse test
+     - assertions run
+   * - R7
+     - The spectral product rounding was given to the accumulator unit while
+       the multiply sits inside the transform pipeline, and the peak search
+       drove the accumulator RAM directly.
+     - low
+     - The spectral multiply is in the P10 path of the transform engine. The
+       peak search reads through a port of the accumulator unit under a
+       grant.
+     - accumulator grant assertion, bit-exact top test
+     - run
+   * - R8
+     - P20 uses every cycle of the accumulator port, so any stall or other
+       access during P20 corrupts a row.
+     - note
+     - A pass never stalls once started, and nothing else requests the
+       accumulator during P20.
+     - accumulator assertion, word-by-word multi-millisecond test
+     - assertion run
+   * - R9
+     - A 30 dB-Hz loss run over 41 bins and 50 captures needs about
+       400 million cycles.
+     - note
+     - The loss run searches three bins around the true Doppler and runs
+       outside the per-landing suite.
+     - loss run
+     - not yet run
+   * - R10
+     - The loss measured as first peak over noise mean picks a noise cell in
+       most 30 dB-Hz captures, so a chain that loses 3 dB of signal still
+       meets 0.5 dB.
+     - high
+     - The loss is measured at the injected code phase and Doppler bin, as
+       the true cell's mean minus the noise mean over the noise deviation,
+       averaged over captures before conversion to dB.
+     - loss run
+     - not yet run
+   * - R11
+     - A push written while an abort is finishing could be aborted or could
+       run, depending on how the sequencer drains the queue.
+     - medium
+     - An abort covers only jobs accepted before it. Pushes are refused
+       until the abort is done, and STATUS.ABORT_BUSY shows it.
+     - abort test with an immediate push
+     - not yet run

@@ -1,0 +1,39 @@
+# =============================================================================
+# config.mk : OpenROAD flow configuration for ga_acq on IHP SG13G2
+# =============================================================================
+
+export DESIGN_NAME        = ga_acq
+export DESIGN_NICKNAME    = ga_acq
+export PLATFORM           = ihp-sg13g2
+
+GA_ROOT                  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+GA_SRAM                  := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+GA_MACROS                 = RM_IHPSG13_1P_4096x16_c3_bm_bist \
+                            RM_IHPSG13_1P_512x64_c2_bm_bist \
+                            RM_IHPSG13_1P_1024x32_c2_bm_bist \
+                            RM_IHPSG13_1P_1024x16_c2_bm_bist \
+                            RM_IHPSG13_1P_512x8_c3_bm_bist \
+                            RM_IHPSG13_1P_64x64_c2_bm_bist
+
+# Sources
+export VERILOG_FILES      = $(shell sed -n 's|^rtl/|$(GA_ROOT)/rtl/|p' $(GA_ROOT)/rtl/ga_acq.f)
+export VERILOG_INCLUDE_DIRS = $(GA_ROOT)/rtl/include
+export VERILOG_DEFINES    = -DGA_SRAM_MACRO
+export SDC_FILE           = $(GA_ROOT)/syn/constraint.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+# Macros
+export ADDITIONAL_LEFS    = $(foreach m,$(GA_MACROS),$(GA_SRAM)/lef/$(m).lef)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(GA_MACROS),$(GA_SRAM)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS  = $(foreach m,$(GA_MACROS),$(GA_SRAM)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(GA_MACROS),$(GA_SRAM)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_GDS     = $(foreach m,$(GA_MACROS),$(GA_SRAM)/gds/$(m).gds)
+export CORNERS            = slow fast
+
+# Floorplan and layout
+export CORE_UTILIZATION   = 35
+export PLACE_DENSITY      = 0.60
+export HOLD_SLACK_MARGIN  = 0.2
+export USE_FILL           = 1
