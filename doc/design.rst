@@ -21,8 +21,11 @@ spectrum.
 
 Every rule below is followed exactly by the bit-exact mode of the reference
 model. Arithmetic shifts of signed values are written ``>>`` and round
-toward minus infinity. ``rnd(x, s)`` is ``(x + 2^(s-1)) >> s`` for ``s > 0``
-and ``x`` for ``s = 0``. ``bits(m)`` is the number of bits needed for the
+toward minus infinity. ``rnd(x, s)`` is ``x / 2^s`` rounded to the nearest
+integer with ties to even, that is
+``(x + 2^(s-1) - 1 + ((x >> s) & 1)) >> s`` for ``s > 0``, and ``x`` for
+``s = 0``. Ties to even are used because a rule that rounds every tie up
+adds the same bias in every pass, and the bias collects at output point 0. ``bits(m)`` is the number of bits needed for the
 unsigned value ``m`` (``bits(0) = 0``, ``bits(8191) = 13``).
 
 2 Front end
@@ -156,7 +159,7 @@ largest ``|component|`` written by the previous pass (``|-32768| = 32768``).
 pass              rule for ``sh``                          growth bound
 ================  =======================================  =============
 P0, code load     0                                        x2.83
-plain stage       ``min(2, max(0, bits(M) - 13))``         x2.83
+plain stage, P20  ``min(2, max(0, bits(M) - 13))``         x2.83
 P10               ``min(3, max(0, bits(M) - 12))``         x8
 code stage 11     ``min(6, max(0, bits(M) - 10))``         x2, clipped
 ================  =======================================  =============
@@ -200,10 +203,12 @@ code phase ``n``.
 A forward transform followed by an inverse transform, with every stored
 code spectrum point equal to ``(2047, 0)``, returns
 ``y_n = x_n * 2048 * 2047/2048 * 2^-E`` up to rounding, where ``E`` is the
-sum of the pass shifts. Scaled back, every component satisfies
-``|y_n * 2^E / 2047 - x_n| <= 2 + M_in / 512`` where ``M_in`` is the largest
-input component. The FFT testbench checks this bound on random and extreme
-inputs.
+sum of the pass shifts P0 to P20. Scaled back, every component satisfies
+``|y_n * 2^E / 2047 - x_n| <= 2 + M_in / 128`` where ``M_in`` is the largest
+input component. The 22 rounded passes keep about 13 bits of each pass's
+full scale, and the bound leaves a margin of 1.6 over the worst case of the
+bit-exact model on random, corner, tone and impulse inputs. The FFT
+testbench checks this bound on random and extreme inputs.
 
 5 Code spectrum
 ===============

@@ -38,7 +38,7 @@ import "DPI-C" function int ga_mdl_job(
   input int mode,
   input int g2_init,
   input int dopp,
-  input int bins,
+  input int bin_count,
   input int len_ms,
   input int thresh
 );
