@@ -24,7 +24,7 @@ include $(sort $(wildcard dv/*/*.mk))
 # Lint
 # -----------------------------------------------------------------------------
 lint:
-	$(VERILATOR) --lint-only -Wall -f rtl/lint_waivers.vlt -f $(RTL_F) --top-module $(TOP)
+	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt -f $(RTL_F) --top-module $(TOP)
 	slang --quiet -f $(RTL_F) --top $(TOP)
 
 # -----------------------------------------------------------------------------

@@ -2,6 +2,9 @@
 // ga_defs.vh : block-wide sizes, formats and codes
 // =============================================================================
 
+// Every module includes this file and uses only some of its constants.
+/* verilator lint_off UNUSEDPARAM */
+
 // -----------------------------------------------------------------------------
 // Transform and capture sizes
 // -----------------------------------------------------------------------------
@@ -118,3 +121,5 @@ localparam [31:0] GA_ID_VALUE       = 32'h4741_0100;
 localparam integer GA_IRQ_RESULT    = 0;
 localparam integer GA_IRQ_JOB_ERR   = 1;
 localparam integer GA_IRQ_ABORT     = 2;
+
+/* verilator lint_on UNUSEDPARAM */
