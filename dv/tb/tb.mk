@@ -5,7 +5,7 @@
 TB_DIR      := $(BUILD)/tb
 TB_BIN      := $(TB_DIR)/obj/Vtb_ga_acq
 TB_SRCS     := dv/tb/tb_port_sva.sv dv/tb/tb_ga_acq.sv
-TB_HDRS     := dv/tb/tb_env.svh dv/tb/tb_tests.svh dv/model/ga_model_dpi.svh rtl/include/ga_defs.vh
+TB_HDRS     := dv/tb/tb_env.svh dv/tb/tb_tests.svh dv/tb/tb_tests_search.svh dv/tb/tb_tests_control.svh dv/model/ga_model_dpi.svh rtl/include/ga_defs.vh
 TB_RTL      := $(filter %.v,$(shell cat $(RTL_F)))
 TB_SVA      := $(wildcard dv/sva/*.sv)
 
@@ -90,3 +90,7 @@ test-top_reset_midjob: $(TB_BIN)
 
 test-top_full_grid: $(TB_BIN)
 	$(call tb_run,top_full_grid,808,1)
+
+# Build step alone, used by the mutant runner
+build-top_%: $(TB_BIN)
+	@true

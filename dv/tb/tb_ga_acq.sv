@@ -221,9 +221,11 @@ module tb_ga_acq;
   // every call, which gave one coroutine of 5 MB and a four-minute compile.
   `include "tb_env.svh"
   `include "tb_tests.svh"
+  `include "tb_tests_search.svh"
+  `include "tb_tests_control.svh"
 
   initial begin
-    tb_tests env;
+    tb_tests_control env;
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_single_bin";
     if (!$value$plusargs("seed=%d", test_seed)) test_seed = 1;
     rng = new(test_seed);

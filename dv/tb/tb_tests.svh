@@ -789,7 +789,7 @@ class tb_tests extends tb_env;
   // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
-  task run(string name);
+  virtual task run(string name);
     case (name)
       "top_single_bin": test_single_bin();
       "top_regs": test_regs();
