@@ -42,8 +42,8 @@ sign and ``fe_i[0]`` and ``fe_q[0]`` the magnitude. Its value is
 ---------
 
 The IF oscillator is a 32-bit phase accumulator. Its step is
-``FE_IF + FE_OFFSET`` modulo 2^32, both registers being latched when a
-capture starts. Sample ``k`` of a capture (``k = 0`` for the first accepted
+``FE_IF + FE_OFFSET`` modulo 2^32. The front end registers are latched
+with the first accepted sample of a capture. Sample ``k`` of a capture (``k = 0`` for the first accepted
 sample) uses phase ``phi_k = k * step mod 2^32`` and table index
 ``t = phi_k[31:28]``. The mixer tables hold the values below.
 
@@ -89,7 +89,9 @@ the first output of the capture) is held in capture word ``s >> 2`` at bits
 ------------
 
 The time tag of a capture is ``fe_count`` on the cycle of the first accepted
-port sample of the capture, that is the sample with ``k = 0``.
+port sample of the capture, that is the sample with ``k = 0``. A captured
+sample is the sum over its window, so a code epoch at port sample ``e``
+appears near code phase ``(e - tag) * 2.048 / 16.368 - 0.5``.
 
 3 Replay and wipe-off
 =====================
@@ -333,7 +335,10 @@ fft_pass_id            6       pass of ``fft_pass_done`` (P0 = 0, code
 =====================  ======  ============================================
 
 ``fft_done`` of a correlation program comes after the last P20 output
-beat. A pulse of ``seq_abort`` stops every unit within 4 cycles. It
+beat. ``fft_pass_done`` pulses once for every pass, P20 and code stage 11
+included, after its last bank write, output beat or code RAM write.
+``fft_busy`` is high from the cycle after ``seq_fft_start`` until
+``fft_done``. A pulse of ``seq_abort`` stops every unit within 4 cycles. It
 leaves no pulse pending and makes the contents of the FFT banks, the code
 RAM and the accumulator undefined.
 
@@ -344,7 +349,8 @@ RAM and the accumulator undefined.
 ``seq_cell_ms`` at carrier word ``seq_cell_freq``. ga_capture then returns
 1,024 beats on ``cap_rep_valid`` in order ``n = 0 .. 1023``, each beat
 carrying ``x_n`` (``cap_rep_a_re``, ``cap_rep_a_im``) and ``x_{n+1024}``
-(``cap_rep_b_re``, ``cap_rep_b_im``). Beats may have gaps.
+(``cap_rep_b_re``, ``cap_rep_b_im``). Beats may have gaps. ga_fft issues
+``fft_rep_start`` only for a millisecond inside the valid capture.
 
 9.3 Code stream, spectrum write and operand read
 ------------------------------------------------
@@ -381,8 +387,9 @@ ga_corr_acc samples ``seq_acc_first`` on ``fft_p20_start`` and pulses
 
 ga_peak reads row ``peak_rd_addr`` with ``peak_rd_en`` while
 ``seq_peak_grant`` is high and receives ``acc_rd_data`` two cycles later.
-The sequencer raises ``seq_peak_grant`` only while no P20 runs, and holds
-``seq_p20_grant`` low while the grant is given.
+The sequencer raises ``seq_peak_grant`` only while no P20 runs, holds it
+from ``seq_scan_start`` until ``peak_done``, and holds ``seq_p20_grant``
+low while the grant is given.
 
 9.6 Peak search
 ---------------
@@ -390,8 +397,9 @@ The sequencer raises ``seq_peak_grant`` only while no P20 runs, and holds
 ``seq_scan_start`` (pulse) scans the bin in the accumulator as bin
 ``seq_scan_bin`` with exponent ``acc_exp``. ``seq_scan_first`` set on the
 same pulse discards the best bin held from earlier scans. ``peak_done``
-pulses when the best bin registers are updated. ``peak_detect`` applies
-``seq_thresh`` to the best bin held.
+pulses when the best bin registers are updated, about 1,035 cycles after
+the start. ``peak_detect`` applies ``seq_thresh`` to the best bin held and
+is valid two cycles after ``peak_done``.
 
 9.7 Front end and capture
 -------------------------

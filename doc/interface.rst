@@ -72,8 +72,9 @@ is in reset ``pready`` is low, ``irq`` is low and ``fe_valid`` is ignored,
 so no port accepts a transfer. Reset clears every register to its reset
 value, empties the job queue and the result FIFO, stops any job and marks
 the capture invalid. RAM contents are not cleared and are never used
-before they are written again. The first APB access and the first sample
-after the release are accepted normally.
+before they are written again. An APB access whose setup phase falls on
+the first cycle after the release completes without wait states, and a
+sample on that cycle is accepted by a capture that is running.
 
 3 Registers
 ===========
@@ -82,7 +83,8 @@ after the release are accepted normally.
 ----------------
 
 The registers are listed below. Offsets are byte addresses. Bits not
-listed read as zero and ignore writes.
+listed read as zero and ignore writes. The write-only registers read as
+zero without an error.
 
 =======  ==============  ====  ===========  ==================================
 offset   name            type  reset        description
@@ -121,7 +123,7 @@ CTRL        0        ABORT        1 requests an abort, 0 has no effect
 STATUS      0        BUSY         a job has been taken and has no result yet
 STATUS      1        ABORT_BUSY   an abort is in progress
 STATUS      2        CAP_VALID    a valid capture is held
-STATUS      6:3      CAP_LEN      length of the valid capture in ms
+STATUS      6:3      CAP_LEN      length of the valid capture in ms, or 0
 STATUS      11:8     QUEUED       jobs in the queue, 0 to 8
 STATUS      16:12    RESULTS      results in the FIFO, 0 to 16
 IRQ_*       0        RESULT       a result was written to the FIFO
@@ -151,8 +153,9 @@ RES_TAG_HI  15:0     TAG          time tag bits 47:32
 ==========  =======  ===========  ============================================
 
 The carrier word of Doppler ``f`` Hz is ``f * 2^32 / 2.048e6``, so one bin
-of 500 Hz is 2^20. The front end registers are latched when a capture
-starts, and writing them during a capture affects the next capture.
+of 500 Hz is 2^20. The front end registers are latched with the first
+sample of a capture, and writing them later in the capture affects the
+next capture. ``CAP_LEN`` reads 0 while ``CAP_VALID`` is clear.
 
 4 Operation
 ===========
@@ -223,15 +226,17 @@ Writing 1 to ``CTRL.ABORT`` stops the running job and ends it with an
 ABORTED result, then takes every job that was queued at the time of the
 write and ends each with an ABORTED result, in order.
 ``STATUS.ABORT_BUSY`` is high from the cycle after the write until the
-last of these results is in the FIFO, and ``IRQ_STATUS.ABORT_DONE`` is set
-at that point. This takes at most 256 cycles. An abort during a capture
+last of these results is in the FIFO and every unit is idle, and
+``IRQ_STATUS.ABORT_DONE`` is set at that point. This takes at most 256
+cycles from the write. An abort during a capture
 leaves no valid capture. An abort at any other time keeps the capture.
 An abort with no job running and an empty queue only sets ``ABORT_DONE``.
 
 4.5 Interrupt
 -------------
 
-``irq`` is high while any bit of ``IRQ_STATUS AND IRQ_ENABLE`` is set.
+``irq`` is high while any bit of ``IRQ_STATUS AND IRQ_ENABLE`` is set,
+from the cycle after the event or the register write.
 Each cause bit is set by its event and cleared by writing 1 to it. When
 an event and a clearing write meet in one cycle the bit stays set.
 
@@ -255,7 +260,11 @@ push during an abort                              refused, see 4.3
 result write and a ``RES_*`` read                 the write goes first, the
                                                   read waits and returns the
                                                   head as it then stands
-``RES_POP`` and a result write on one cycle       both take effect
+``RES_POP`` and a result write on one cycle       both take effect if
+                                                  the FIFO held a result,
+                                                  else the pop is refused
 ``IRQ_STATUS`` clear and its event on one cycle   the bit stays set
 front end register write during a capture         used by the next capture
+abort on the cycle a job would be taken           the job stays queued and
+                                                  ends ABORTED
 ================================================  ==========================
