@@ -155,7 +155,8 @@ input unchanged and the span-1 stages need no multiplier.
 
 Each pass shifts every input component by ``rnd(v, sh)`` before any other
 arithmetic. ``sh`` is chosen at the start of the pass from ``M``, the
-largest ``|component|`` written by the previous pass (``|-32768| = 32768``).
+largest ``|component|`` written by the previous pass (``|-32768| = 32768``),
+by the rules below.
 
 ================  =======================================  =============
 pass              rule for ``sh``                          growth bound
@@ -178,15 +179,17 @@ section 5. It fits 7 bits (at most 67).
 4.5 Correlation program
 -----------------------
 
-=====  ==================================================================
-pass   work
-=====  ==================================================================
-P0     forward stage 1 on replayed points, no bank reads
-P1-P9  forward stages 2 to 10
-P10    forward stage 11, spectral multiply, inverse stage 1
-P11-19 inverse stages 2 to 10
-P20    inverse stage 11, outputs streamed, no bank writes
-=====  ==================================================================
+A correlation program is the sequence of passes below.
+
+=======  ================================================================
+pass     work
+=======  ================================================================
+P0       forward stage 1 on replayed points, no bank reads
+P1-P9    forward stages 2 to 10
+P10      forward stage 11, spectral multiply, inverse stage 1
+P11-P19  inverse stages 2 to 10
+P20      inverse stage 11, outputs streamed, no bank writes
+=======  ================================================================
 
 P10 works on word ``j``, whose points ``2j`` and ``2j+1`` form one butterfly
 of span 1. It forms ``u = a + b`` and ``v = a - b`` from the shifted inputs,
