@@ -39,3 +39,28 @@ elab:
 # -----------------------------------------------------------------------------
 test:
 	dv/run_tests $(TESTS) --xfail "$(TESTS_XFAIL)"
+
+# -----------------------------------------------------------------------------
+# Synthesis and slow-corner timing (outside CI)
+# -----------------------------------------------------------------------------
+SYN_DIR      := $(BUILD)/syn
+SYN_RESULTS   = $(SYN_DIR)/results/ihp-sg13g2/ga_acq/base
+
+.PHONY: synth
+synth:
+	rm -rf $(SYN_DIR) && mkdir -p $(SYN_DIR)
+	$(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$$(nproc) synth
+	GA_NETLIST=$(SYN_RESULTS)/1_2_yosys.v GA_SDC=$(CURDIR)/syn/constraint.sdc \
+	  sta -no_init -exit syn/sta_synth.tcl | tee $(SYN_DIR)/timing.txt
+	syn/report_cells $(SYN_DIR)/reports/ihp-sg13g2/ga_acq/base/synth_stat.txt
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+MUTANT_UNITS ?= fe capture code fft corr_acc peak seq
+MUTANT_JOBS  ?= 4
+
+.PHONY: mutants
+mutants:
+	dv/mutants/run_mutants "$(MUTANT_UNITS)" $(MUTANT_JOBS)
