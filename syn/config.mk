@@ -24,6 +24,17 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = 1
 
+# Area first: Booth multipliers and the default adders in place of the
+# flow's Kogge-Stone map, and area-oriented ABC mapping. The slow corner
+# has several nanoseconds of slack, so the faster adders buy nothing.
+export SYNTH_OPERATIONS_ARGS = -booth
+export ABC_AREA           = 1
+
+# The twiddle, wipe-off and mixer tables are case statements that Yosys
+# infers as ROMs before mapping them to logic. The largest, 512 x 29 bits,
+# is over the flow's default memory limit, and every RAM is a macro.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
 # Macros
 export ADDITIONAL_LEFS    = $(foreach m,$(GA_MACROS),$(GA_SRAM)/lef/$(m).lef)
 export ADDITIONAL_SLOW_LIBS = $(foreach m,$(GA_MACROS),$(GA_SRAM)/lib/$(m)_slow_1p08V_125C.lib)

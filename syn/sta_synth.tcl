@@ -14,6 +14,9 @@ link_design ga_acq
 read_sdc $::env(GA_SDC)
 
 # Wire load is not modelled before placement, so this is a logic-depth check.
+# The reset net is buffered only at placement, so recovery and removal are
+# left to the layout run.
+set sta_recovery_removal_checks_enabled 0
 report_checks -path_delay max -group_path_count 5 -format full_clock_expanded
 report_worst_slack -max
 report_tns
