@@ -386,7 +386,10 @@ and ``fft_out_b_*`` the point ``x + 1024``.
 ---------------
 
 ga_corr_acc samples ``seq_acc_first`` on ``fft_p20_start`` and pulses
-``acc_p20_done`` after its last write. ``acc_exp`` is ``E_acc``.
+``acc_p20_done`` after its last write, about 1,029 cycles after the first
+output beat. A P20 accumulation lasts until ``acc_p20_done``, so the next
+``fft_p20_start`` and any scan read must wait for it. ``acc_exp`` is
+``E_acc`` and takes its new value on ``fft_p20_start``.
 
 ga_peak reads row ``peak_rd_addr`` with ``peak_rd_en`` while
 ``seq_peak_grant`` is high and receives ``acc_rd_data`` two cycles later.
