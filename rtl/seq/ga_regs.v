@@ -66,6 +66,7 @@ module ga_regs (
   localparam integer CREDIT_W       = 5;
 
   localparam [QUEUE_COUNT_W-1:0]  QUEUE_FULL   = GA_QUEUE_DEPTH[QUEUE_COUNT_W-1:0];
+  localparam [QUEUE_COUNT_W-1:0]  QUEUE_ONE    = {{(QUEUE_COUNT_W - 1) {1'b0}}, 1'b1};
   localparam [RESULT_COUNT_W-1:0] RESULT_FULL  = GA_RESULT_DEPTH[RESULT_COUNT_W-1:0];
   localparam [CREDIT_W-1:0]       CREDIT_LIMIT = GA_CREDIT[CREDIT_W-1:0];
   localparam [GA_BIN_W-1:0]       BINS_MAX     = GA_BIN_MAX[GA_BIN_W-1:0];
@@ -74,14 +75,19 @@ module ga_regs (
   // ---------------------------------------------------------------------------
   // Job entry fields
   // ---------------------------------------------------------------------------
+  // A job is 69 bits. Its 64-bit job row is kept in the RAM and the capture
+  // flag and length in flops, so a head refill is one read. A refill of two
+  // rows that meets a result write and a RES_* read is not back before the
+  // engine looks at the queue again during an abort flush.
   localparam integer JOB_PRN_LSB    = 0;
   localparam integer JOB_G2_LSB     = JOB_PRN_LSB + GA_PRN_W;
-  localparam integer JOB_DOPP_LSB   = JOB_G2_LSB + GA_G2_W;
-  localparam integer JOB_BINS_LSB   = JOB_DOPP_LSB + GA_NCO_W;
-  localparam integer JOB_LEN_LSB    = JOB_BINS_LSB + GA_BIN_W;
-  localparam integer JOB_THR_LSB    = JOB_LEN_LSB + GA_LEN_W;
-  localparam integer JOB_CAP_BIT    = JOB_THR_LSB + GA_THR_W;
-  localparam integer JOB_W          = JOB_CAP_BIT + 1;
+  localparam integer JOB_BINS_LSB   = JOB_G2_LSB + GA_G2_W;
+  localparam integer JOB_THR_LSB    = JOB_BINS_LSB + GA_BIN_W;
+  localparam integer JOB_DOPP_LSB   = JOB_THR_LSB + GA_THR_W;
+  localparam integer JOB_ROW_USED   = JOB_DOPP_LSB + GA_NCO_W;
+  localparam integer SIDE_LEN_LSB   = 0;
+  localparam integer SIDE_CAP_BIT   = SIDE_LEN_LSB + GA_LEN_W;
+  localparam integer SIDE_W         = SIDE_CAP_BIT + 1;
 
   // ---------------------------------------------------------------------------
   // Result RAM rows
@@ -104,6 +110,10 @@ module ga_regs (
 
   localparam         ROW_INFO       = 1'b0;
   localparam         ROW_TAG        = 1'b1;
+
+  // Job rows 32 to 39, one a queue slot
+  localparam integer JOB_AREA_W     = GA_RES_AW - QUEUE_PTR_W;
+  localparam [JOB_AREA_W-1:0] JOB_AREA = {1'b1, {(JOB_AREA_W - 1) {1'b0}}};
 
   // ---------------------------------------------------------------------------
   // Register fields
@@ -151,7 +161,12 @@ module ga_regs (
   reg  [   QUEUE_PTR_W-1:0] regs_queue_rd_ptr_q;
   reg  [ QUEUE_COUNT_W-1:0] regs_queue_count_q;
   reg                       regs_running_q;
-  wire [ JOB_W*GA_QUEUE_DEPTH-1:0] regs_queue_flat;
+  reg                       regs_head_valid_q;
+  reg                       regs_head_fill_q;
+  reg  [  GA_RES_ROW_W-1:0] regs_head_q;
+  wire [SIDE_W*GA_QUEUE_DEPTH-1:0] regs_side_flat;
+  wire                      regs_fill_grant;
+  wire                      regs_tag_grant;
 
   reg  [  RESULT_PTR_W-1:0] regs_res_wr_ptr_q;
   reg  [  RESULT_PTR_W-1:0] regs_res_rd_ptr_q;
@@ -287,7 +302,7 @@ module ga_regs (
   // ---------------------------------------------------------------------------
   // Interrupt causes and abort request
   // ---------------------------------------------------------------------------
-  wire regs_res_accept = regs_res_row_q;
+  wire regs_res_accept = regs_tag_grant;
 
   wire [IRQ_W-1:0] regs_irq_event;
   assign regs_irq_event[GA_IRQ_RESULT]  = regs_res_accept;
@@ -313,35 +328,31 @@ module ga_regs (
   // ---------------------------------------------------------------------------
   // Job queue
   // ---------------------------------------------------------------------------
-  wire regs_job_take = seq_job_pop && (regs_queue_count_q != {QUEUE_COUNT_W{1'b0}});
+  wire regs_job_take = seq_job_pop && regs_head_valid_q;
 
-  wire [JOB_W-1:0] regs_stage_job = {
-    regs_stage_cap_q,
-    regs_stage_thr_q,
-    regs_stage_len_q,
-    regs_stage_bins_q,
-    regs_stage_dopp_q,
-    regs_stage_g2_q,
-    regs_stage_prn_q
+  wire [JOB_ROW_USED-1:0] regs_job_row = {
+    regs_stage_dopp_q, regs_stage_thr_q, regs_stage_bins_q, regs_stage_g2_q, regs_stage_prn_q
   };
 
-  wire [GA_QUEUE_DEPTH-1:0] regs_queue_load = regs_push_ok ?
+  wire [SIDE_W-1:0] regs_stage_side = {regs_stage_cap_q, regs_stage_len_q};
+
+  wire [GA_QUEUE_DEPTH-1:0] regs_side_load = regs_push_ok ?
       {{(GA_QUEUE_DEPTH - 1) {1'b0}}, 1'b1} << regs_queue_wr_ptr_q : {GA_QUEUE_DEPTH{1'b0}};
 
-  genvar entry;
+  genvar slot;
   generate
-    for (entry = 0; entry < GA_QUEUE_DEPTH; entry = entry + 1) begin : g_queue
-      reg [JOB_W-1:0] regs_job_q;
+    for (slot = 0; slot < GA_QUEUE_DEPTH; slot = slot + 1) begin : g_side
+      reg [SIDE_W-1:0] regs_side_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          regs_job_q <= {JOB_W{1'b0}};
-        end else if (regs_queue_load[entry]) begin
-          regs_job_q <= regs_stage_job;
+          regs_side_q <= {SIDE_W{1'b0}};
+        end else if (regs_side_load[slot]) begin
+          regs_side_q <= regs_stage_side;
         end
       end
 
-      assign regs_queue_flat[entry*JOB_W+:JOB_W] = regs_job_q;
+      assign regs_side_flat[slot*SIDE_W+:SIDE_W] = regs_side_q;
     end
   endgenerate
 
@@ -361,20 +372,60 @@ module ga_regs (
     end
   end
 
-  wire [JOB_W-1:0] regs_head = regs_queue_flat[regs_queue_rd_ptr_q*JOB_W+:JOB_W];
+  // ---------------------------------------------------------------------------
+  // Head refill
+  // ---------------------------------------------------------------------------
+  // The next job row is read on the cycle of the pop when the port is free.
+  // A refill that has to wait goes ahead of everything but a push, so no
+  // result is accepted while a queued job has no head. During an abort the
+  // engine ends the flush at the first look that finds no job.
+  wire regs_fill_next = regs_job_take && (regs_queue_count_q > QUEUE_ONE);
+  wire regs_fill_wait = !regs_head_valid_q && !regs_head_fill_q &&
+                        (regs_queue_count_q != {QUEUE_COUNT_W{1'b0}});
+  wire [QUEUE_PTR_W-1:0] regs_fill_slot = regs_queue_rd_ptr_q + {{(QUEUE_PTR_W - 1) {1'b0}},
+                                                                 regs_fill_next};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_head_valid_q <= 1'b0;
+      regs_head_fill_q  <= 1'b0;
+      regs_head_q       <= {GA_RES_ROW_W{1'b0}};
+    end else begin
+      regs_head_fill_q <= regs_fill_grant;
+      if (regs_head_fill_q) regs_head_valid_q <= 1'b1;
+      else if (regs_job_take) regs_head_valid_q <= 1'b0;
+      if (regs_head_fill_q) regs_head_q <= regs_ram_rdata;
+    end
+  end
+
+  wire [SIDE_W-1:0] regs_head_side = regs_side_flat[regs_queue_rd_ptr_q*SIDE_W+:SIDE_W];
 
   // ---------------------------------------------------------------------------
-  // Result RAM port
+  // RAM port
   // ---------------------------------------------------------------------------
-  // A result is written as two rows on consecutive cycles and accepted with
-  // the second. A write may start ahead of a RES_* read only in the first
-  // access cycle of the read, which bounds the read to 4 wait states.
+  // Priority, highest first: job push, waiting head refill, second result
+  // row, RES_* read past its first access cycle, head refill on a pop, first
+  // result row, RES_* read in its first access cycle. A push writes its row
+  // in its own access cycle, so it is never buffered and never meets a RES_*
+  // read. A result is written as two rows and accepted with the second, and
+  // no RES_* read is granted between its rows. A result offered by the first
+  // access cycle of a RES_* read is written before the read, and the read
+  // waits at most 4 cycles.
   wire regs_rd_want = regs_res_read && !regs_rd_s1 && !regs_rd_s2;
-  wire regs_wr_start = seq_res_valid && !regs_res_row_q && (regs_res_count_q != RESULT_FULL) &&
-                       !(regs_rd_want && regs_stall_q);
-  wire regs_rd_grant = regs_rd_want && !regs_res_row_q && !regs_wr_start;
-  wire regs_ram_we = regs_res_row_q || regs_wr_start;
-  wire regs_ram_en = regs_ram_we || regs_rd_grant;
+  wire regs_rd_late = regs_rd_want && regs_stall_q;
+  wire regs_port_busy = regs_push_ok || regs_fill_wait;
+  wire regs_port_free = !regs_port_busy && !regs_res_row_q && !regs_rd_late;
+  assign regs_tag_grant  = regs_res_row_q && !regs_port_busy;
+  assign regs_fill_grant = (regs_fill_wait && !regs_push_ok) || (regs_fill_next && regs_port_free);
+  wire regs_wr_start = seq_res_valid && (regs_res_count_q != RESULT_FULL) && regs_port_free &&
+                       !regs_fill_next;
+  wire regs_rd_grant = regs_rd_want && !regs_port_busy && !regs_res_row_q &&
+                       (regs_stall_q || (!regs_fill_next && !regs_wr_start));
+
+  wire regs_res_write = regs_tag_grant || regs_wr_start;
+  wire regs_job_access = regs_push_ok || regs_fill_grant;
+  wire regs_ram_we = regs_push_ok || regs_res_write;
+  wire regs_ram_en = regs_ram_we || regs_fill_grant || regs_rd_grant;
 
   wire [GA_RES_ROW_W-1:0] regs_row_info = {
     {(GA_RES_ROW_W - ROW_INFO_USED) {1'b0}},
@@ -391,10 +442,13 @@ module ga_regs (
     {(GA_RES_ROW_W - ROW_TAG_USED) {1'b0}}, seq_res_phase, seq_res_tag
   };
 
-  wire [RESULT_PTR_W-1:0] regs_ram_entry = regs_ram_we ? regs_res_wr_ptr_q : regs_res_rd_ptr_q;
-  wire regs_ram_row = regs_ram_we ? (regs_res_row_q ? ROW_TAG : ROW_INFO) : regs_res_rd_row;
-  wire [GA_RES_AW-1:0] regs_ram_addr = {1'b0, regs_ram_entry, regs_ram_row};
-  wire [GA_RES_ROW_W-1:0] regs_ram_wdata = regs_res_row_q ? regs_row_tag : regs_row_info;
+  wire [QUEUE_PTR_W-1:0] regs_job_slot = regs_push_ok ? regs_queue_wr_ptr_q : regs_fill_slot;
+  wire [RESULT_PTR_W-1:0] regs_ram_entry = regs_res_write ? regs_res_wr_ptr_q : regs_res_rd_ptr_q;
+  wire regs_ram_row = regs_res_write ? (regs_res_row_q ? ROW_TAG : ROW_INFO) : regs_res_rd_row;
+  wire [GA_RES_AW-1:0] regs_ram_addr = regs_job_access ? {JOB_AREA, regs_job_slot} :
+                                                         {1'b0, regs_ram_entry, regs_ram_row};
+  wire [GA_RES_ROW_W-1:0] regs_ram_wdata = regs_push_ok ? regs_job_row :
+                                           regs_res_row_q ? regs_row_tag : regs_row_info;
 
   ga_sram_1p #(
       .AW(GA_RES_AW),
@@ -415,7 +469,8 @@ module ga_regs (
       regs_res_rd_ptr_q <= {RESULT_PTR_W{1'b0}};
       regs_res_count_q  <= {RESULT_COUNT_W{1'b0}};
     end else begin
-      regs_res_row_q <= regs_wr_start;
+      if (regs_wr_start) regs_res_row_q <= 1'b1;
+      else if (regs_tag_grant) regs_res_row_q <= 1'b0;
       if (regs_res_accept) regs_res_wr_ptr_q <= regs_res_wr_ptr_q + 1'b1;
       if (regs_pop_ok) regs_res_rd_ptr_q <= regs_res_rd_ptr_q + 1'b1;
       if (regs_res_accept && !regs_pop_ok) regs_res_count_q <= regs_res_count_q + 1'b1;
@@ -526,16 +581,16 @@ module ga_regs (
   assign cfg_dec_step     = regs_fe_dec_q;
   assign cfg_quant_thresh = regs_fe_quant_q;
 
-  assign job_valid        = (regs_queue_count_q != {QUEUE_COUNT_W{1'b0}});
-  assign job_prn          = regs_head[JOB_PRN_LSB+:GA_PRN_W];
-  assign job_g2_init      = regs_head[JOB_G2_LSB+:GA_G2_W];
-  assign job_dopp         = regs_head[JOB_DOPP_LSB+:GA_NCO_W];
-  assign job_bins         = regs_head[JOB_BINS_LSB+:GA_BIN_W];
-  assign job_len          = regs_head[JOB_LEN_LSB+:GA_LEN_W];
-  assign job_thresh       = regs_head[JOB_THR_LSB+:GA_THR_W];
-  assign job_capture      = regs_head[JOB_CAP_BIT];
+  assign job_valid        = regs_head_valid_q;
+  assign job_prn          = regs_head_q[JOB_PRN_LSB+:GA_PRN_W];
+  assign job_g2_init      = regs_head_q[JOB_G2_LSB+:GA_G2_W];
+  assign job_dopp         = regs_head_q[JOB_DOPP_LSB+:GA_NCO_W];
+  assign job_bins         = regs_head_q[JOB_BINS_LSB+:GA_BIN_W];
+  assign job_len          = regs_head_side[SIDE_LEN_LSB+:GA_LEN_W];
+  assign job_thresh       = regs_head_q[JOB_THR_LSB+:GA_THR_W];
+  assign job_capture      = regs_head_side[SIDE_CAP_BIT];
 
-  assign regs_res_ready   = regs_res_row_q;
+  assign regs_res_ready   = regs_tag_grant;
   assign reg_abort        = regs_abort_pulse_q;
 
 endmodule
