@@ -14,6 +14,7 @@ export TMPDIR ?= /tmp
 # -----------------------------------------------------------------------------
 TESTS        :=
 TESTS_XFAIL  :=
+TESTS_LONG   :=
 
 .PHONY: all lint elab test
 all: lint elab test
@@ -39,6 +40,11 @@ elab:
 # -----------------------------------------------------------------------------
 test:
 	dv/run_tests $(TESTS) --xfail "$(TESTS_XFAIL)"
+
+# Long runs outside the per-landing checks
+.PHONY: test-long
+test-long:
+	dv/run_tests $(TESTS_LONG)
 
 # -----------------------------------------------------------------------------
 # Synthesis and slow-corner timing (outside CI)

@@ -250,12 +250,18 @@ module ga_regs_sva (
   a_wait_states :
   assert property (@(posedge clk) disable iff (!rst_n) sva_stall <= 4);
 
-  // Checked through reset, so these two carry no disable clause
+  // Checked through reset, so these two carry no disable clause. The first
+  // edge is skipped, because a simulation that starts with the reset low
+  // gives the flops no reset event before that edge.
+  logic sva_started = 1'b0;
+
+  always @(posedge clk) sva_started <= 1'b1;
+
   a_ready_in_reset :
-  assert property (@(posedge clk) rst_n || !pready);
+  assert property (@(posedge clk) !sva_started || rst_n || !pready);
 
   a_irq_in_reset :
-  assert property (@(posedge clk) rst_n || !irq);
+  assert property (@(posedge clk) !sva_started || rst_n || !irq);
 
 endmodule
 
