@@ -18,12 +18,20 @@ module ga_fft_sva #(
     input logic             md_p10,
     input logic             md_p20,
     input logic             md_code11,
+    input logic             md_pair_in,
     input logic             ctl_stream,
     input logic             rep_take,
     input logic             load_take,
     input logic             pend_s10,
     input logic             bf1_s9,
     input logic             ret_ev,
+    input logic             tok_s3,
+    input logic             tok_s4,
+    input logic             half_s4,
+    input logic [     15:0] cm_w_re_s5,
+    input logic [     15:0] cm_w_im_s5,
+    input logic [     15:0] cm_dc_s6,
+    input logic [     15:0] cm_cd_s6,
     input logic [      2:0] bf_shift,
     input logic             fft_busy,
     input logic             fft_done,
@@ -96,11 +104,40 @@ module ga_fft_sva #(
   a_ret_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) !(ret_ev && !fft_busy));
 
+  // The operand registers at s5 load on every cycle, so a P10 word must stay
+  // two cycles at s4 and the second word of a pair must follow the first.
+  a_p10_word_two_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n) md_p10 && tok_s4 |=> !tok_s4);
+
+  a_pair_second_word :
+  assert property (@(posedge clk) disable iff (!rst_n) md_pair_in && tok_s4 && !half_s4 |-> tok_s3);
+
   a_stream_take_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(rep_take && load_take));
 
   a_shift_range :
   assert property (@(posedge clk) disable iff (!rst_n) bf_shift <= SHIFT_MAX);
+
+  // ---------------------------------------------------------------------------
+  // Multiplier pre-adders
+  // ---------------------------------------------------------------------------
+  // The twiddle and code sums are kept to 16 bits and must equal the exact
+  // integer sums.
+  a_cmul_dc_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1
+    (int'($signed(
+      cm_dc_s6
+  )) == $past(
+      int'($signed(cm_w_im_s5)) - int'($signed(cm_w_re_s5))
+  )));
+
+  a_cmul_cd_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1
+    (int'($signed(
+      cm_cd_s6
+  )) == $past(
+      int'($signed(cm_w_re_s5)) + int'($signed(cm_w_im_s5))
+  )));
 
   // ---------------------------------------------------------------------------
   // Code RAM port
@@ -154,12 +191,20 @@ bind ga_fft ga_fft_sva #(
     .md_p10            (md_p10),
     .md_p20            (md_p20),
     .md_code11         (md_code11),
+    .md_pair_in        (md_pair_in),
     .ctl_stream        (ctl_stream),
     .rep_take          (rep_take),
     .load_take         (load_take),
     .pend_s10          (u_dp.dp_pend_s10),
     .bf1_s9            (u_dp.dp_bf1_s9),
     .ret_ev            (dp_ret_ev),
+    .tok_s3            (u_dp.dp_tok_s3),
+    .tok_s4            (u_dp.dp_tok_s4),
+    .half_s4           (u_dp.dp_half_s4),
+    .cm_w_re_s5        (u_dp.u_cmul.cm_w_re_s5),
+    .cm_w_im_s5        (u_dp.u_cmul.cm_w_im_s5),
+    .cm_dc_s6          (u_dp.u_cmul.cm_dc_s6),
+    .cm_cd_s6          (u_dp.u_cmul.cm_cd_s6),
     .bf_shift          (bf_shift),
     .fft_busy          (fft_busy),
     .fft_done          (fft_done),

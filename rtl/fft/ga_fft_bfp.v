@@ -23,75 +23,82 @@ module ga_fft_bfp (
   localparam [1:0] RULE_P10 = 2'd2;
   localparam [1:0] RULE_CODE = 2'd3;
 
-  localparam integer BITS_W = 5;
-  localparam [BITS_W-1:0] PLAIN_BASE = 5'd13;
-  localparam [BITS_W-1:0] P10_BASE = 5'd12;
-  localparam [BITS_W-1:0] CODE_BASE = 5'd10;
-  localparam [BITS_W-1:0] PLAIN_MAX = 5'd2;
-  localparam [BITS_W-1:0] P10_MAX = 5'd3;
-  localparam [BITS_W-1:0] CODE_MAX = 5'd6;
+  // Flag i is set when M >= 2^(LOW_EXP + i), which is bits(M) > LOW_EXP + i.
+  // A rule's shift min(cap, max(0, bits(M) - base)) is then the number of
+  // set flags from base - LOW_EXP up, at most cap of them.
+  localparam integer LOW_EXP = 10;
+  localparam integer FLAG_W = GA_PT_W - LOW_EXP;
 
-  // |v| of a 16-bit component, 32768 included
-  function [GA_PT_W-1:0] comp_abs;
-    input [GA_PT_W-1:0] value;
-    begin
-      comp_abs = value[GA_PT_W-1] ? -value : value;
-    end
-  endfunction
+  localparam integer PLAIN_FIRST = 3;
+  localparam integer P10_FIRST = 2;
+  localparam integer CODE_FIRST = 0;
+  localparam integer PLAIN_CAP = 2;
+  localparam integer P10_CAP = 3;
+  localparam integer CODE_CAP = 6;
 
-  // bits(m)
-  function [BITS_W-1:0] bit_count;
+  // |v| >= 2^e for each flag. A negative v has ~v = |v| - 1, so its
+  // magnitude also reaches 2^e when the bits of ~v below e are all ones.
+  function [FLAG_W-1:0] comp_flags;
     input [GA_PT_W-1:0] value;
+    reg [GA_PT_W-1:0] mag_m1;
+    reg upper;
+    reg lower_ones;
     integer i;
     begin
-      bit_count = {BITS_W{1'b0}};
-      for (i = 0; i < GA_PT_W; i = i + 1) begin
-        if (value[i]) begin
-          bit_count = i[BITS_W-1:0] + 1'b1;
-        end
+      mag_m1 = value ^ {GA_PT_W{value[GA_PT_W-1]}};
+      for (i = 0; i < FLAG_W; i = i + 1) begin
+        upper         = |(mag_m1 >> (LOW_EXP + i));
+        lower_ones    = &(mag_m1 | ({GA_PT_W{1'b1}} << (LOW_EXP + i)));
+        comp_flags[i] = upper | (value[GA_PT_W-1] & lower_ones);
       end
     end
   endfunction
 
-  // min(cap, max(0, bits - base))
-  function [GA_SHIFT_W-1:0] clamp_shift;
-    input [BITS_W-1:0] bits;
-    input [BITS_W-1:0] base;
-    input [BITS_W-1:0] cap;
-    reg [BITS_W-1:0] over;
+  // Set flags among first to first + cap - 1. A set flag implies every
+  // lower flag, so the highest one gives the count.
+  function [GA_SHIFT_W-1:0] rule_shift;
+    input [FLAG_W-1:0] flags;
+    input integer first;
+    input integer cap;
+    integer i;
     begin
-      over = bits - base;
-      clamp_shift = (bits <= base) ? {GA_SHIFT_W{1'b0}}
-                  : (over >= cap) ? cap[GA_SHIFT_W-1:0] : over[GA_SHIFT_W-1:0];
+      rule_shift = {GA_SHIFT_W{1'b0}};
+      for (i = 0; i < cap; i = i + 1) begin
+        if (flags[first+i]) begin
+          rule_shift = i[GA_SHIFT_W-1:0] + 1'b1;
+        end
+      end
     end
   endfunction
 
   // ---------------------------------------------------------------------------
   // Maximum of the written components
   // ---------------------------------------------------------------------------
-  // An OR of the magnitudes has the same bit count as their maximum.
-  reg  [GA_PT_W-1:0] bf_or;
-  reg  [ BITS_W-1:0] bf_bits;
+  reg [FLAG_W-1:0] bf_acc;
+  reg [FLAG_W-1:0] bf_flags;
 
-  wire [GA_PT_W-1:0] bf_mag3 = comp_abs(bf_wr_data[63:48]);
-  wire [GA_PT_W-1:0] bf_mag2 = comp_abs(bf_wr_data[47:32]);
-  wire [GA_PT_W-1:0] bf_mag1 = comp_abs(bf_wr_data[31:16]);
-  wire [GA_PT_W-1:0] bf_mag0 = comp_abs(bf_wr_data[15:0]);
-  wire [GA_PT_W-1:0] bf_wr_mag = bf_mag3 | bf_mag2 | bf_mag1 | bf_mag0;
-  wire [ BITS_W-1:0] bf_bits_next = bit_count(bf_or);
+  wire [FLAG_W-1:0] bf_wr_flags = comp_flags(
+      bf_wr_data[63:48]
+  ) | comp_flags(
+      bf_wr_data[47:32]
+  ) | comp_flags(
+      bf_wr_data[31:16]
+  ) | comp_flags(
+      bf_wr_data[15:0]
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bf_or   <= {GA_PT_W{1'b0}};
-      bf_bits <= {BITS_W{1'b0}};
+      bf_acc   <= {FLAG_W{1'b0}};
+      bf_flags <= {FLAG_W{1'b0}};
     end else if (bf_clear) begin
-      bf_or   <= {GA_PT_W{1'b0}};
-      bf_bits <= {BITS_W{1'b0}};
+      bf_acc   <= {FLAG_W{1'b0}};
+      bf_flags <= {FLAG_W{1'b0}};
     end else if (bf_pass_end) begin
-      bf_or   <= {GA_PT_W{1'b0}};
-      bf_bits <= bf_bits_next;
+      bf_acc   <= {FLAG_W{1'b0}};
+      bf_flags <= bf_acc;
     end else if (bf_wr) begin
-      bf_or <= bf_or | bf_wr_mag;
+      bf_acc <= bf_acc | bf_wr_flags;
     end
   end
 
@@ -103,9 +110,9 @@ module ga_fft_bfp (
 
   always @(*) begin
     case (bf_rule)
-      RULE_PLAIN: bf_shift_next = clamp_shift(bf_bits, PLAIN_BASE, PLAIN_MAX);
-      RULE_P10:   bf_shift_next = clamp_shift(bf_bits, P10_BASE, P10_MAX);
-      RULE_CODE:  bf_shift_next = clamp_shift(bf_bits, CODE_BASE, CODE_MAX);
+      RULE_PLAIN: bf_shift_next = rule_shift(bf_flags, PLAIN_FIRST, PLAIN_CAP);
+      RULE_P10:   bf_shift_next = rule_shift(bf_flags, P10_FIRST, P10_CAP);
+      RULE_CODE:  bf_shift_next = rule_shift(bf_flags, CODE_FIRST, CODE_CAP);
       RULE_NONE:  bf_shift_next = {GA_SHIFT_W{1'b0}};
     endcase
   end

@@ -55,24 +55,23 @@ module ga_fft_dp (
   localparam [GA_PT_W-1:0] CODE_POS = GA_CODE_AMP[GA_PT_W-1:0];
   localparam [GA_PT_W-1:0] CODE_NEG = -CODE_POS;
 
-  // rnd(v, sh) on one component, ties to even. After the half is added a tie
-  // leaves the bits below sh at zero, and clearing bit 0 of the shifted sum
-  // then gives the even neighbour.
+  // rnd(v, sh) on one component, ties to even. The value is shifted first and
+  // then incremented when the dropped part is over one half, or exactly one
+  // half with an odd quotient.
   function [GA_PT_W-1:0] rnd_comp;
     input [GA_PT_W-1:0] value;
     input [GA_SHIFT_W-1:0] shift;
-    reg signed [GA_PT_W:0] wide;
-    reg [GA_PT_W:0] half;
-    reg [GA_PT_W:0] below;
-    reg tie;
+    reg [GA_PT_W-1:0] quot;
+    reg [GA_PT_W-1:0] half;
+    reg guard;
+    reg sticky;
     begin
-      half = (shift == {GA_SHIFT_W{1'b0}}) ? {(GA_PT_W + 1) {1'b0}}
-           : ({{GA_PT_W{1'b0}}, 1'b1} << (shift - 1'b1));
-      below = ~({(GA_PT_W + 1) {1'b1}} << shift);
-      wide = $signed({value[GA_PT_W-1], value}) + $signed(half);
-      tie = (shift != {GA_SHIFT_W{1'b0}}) && ((wide & below) == {(GA_PT_W + 1) {1'b0}});
-      wide = wide >>> shift;
-      rnd_comp = {wide[GA_PT_W-1:1], wide[0] & ~tie};
+      quot = $signed(value) >>> shift;
+      half = (shift == {GA_SHIFT_W{1'b0}}) ? {GA_PT_W{1'b0}}
+           : ({{(GA_PT_W - 1) {1'b0}}, 1'b1} << (shift - 1'b1));
+      guard = |(value & half);
+      sticky = |(value & (half - 1'b1));
+      rnd_comp = quot + {{(GA_PT_W - 1) {1'b0}}, guard & (sticky | quot[0])};
     end
   endfunction
 
@@ -159,6 +158,7 @@ module ga_fft_dp (
   reg  dp_swap_s7;
   reg  dp_swap_s8;
   reg  dp_swap_s9;
+  reg  dp_swap_s10;
   reg  dp_pend_s10;
   reg  dp_out_s9;
 
@@ -191,6 +191,7 @@ module ga_fft_dp (
       dp_swap_s7  <= 1'b0;
       dp_swap_s8  <= 1'b0;
       dp_swap_s9  <= 1'b0;
+      dp_swap_s10 <= 1'b0;
       dp_pend_s10 <= 1'b0;
       dp_out_s9   <= 1'b0;
     end else if (dp_clear) begin
@@ -219,6 +220,7 @@ module ga_fft_dp (
       dp_swap_s7  <= 1'b0;
       dp_swap_s8  <= 1'b0;
       dp_swap_s9  <= 1'b0;
+      dp_swap_s10 <= 1'b0;
       dp_pend_s10 <= 1'b0;
       dp_out_s9   <= 1'b0;
     end else begin
@@ -247,6 +249,7 @@ module ga_fft_dp (
       dp_swap_s7  <= dp_swap_s6;
       dp_swap_s8  <= dp_swap_s7;
       dp_swap_s9  <= dp_swap_s8;
+      dp_swap_s10 <= dp_swap_s9;
       dp_pend_s10 <= dp_bf1_s9;
       dp_out_s9   <= dp_tok_s8 & md_p20;
     end
@@ -262,7 +265,7 @@ module ga_fft_dp (
   always @(posedge clk) begin
     if (rep_take) begin
       dp_word_s2 <= {rep_b_im, rep_b_re, rep_a_im, rep_a_re};
-    end else if (rd_en_s1) begin
+    end else begin
       dp_word_s2 <= rd_bank_s1 ? bank1_rdata : bank0_rdata;
     end
   end
@@ -310,41 +313,34 @@ module ga_fft_dp (
   reg [PT_W-1:0] dp_a_s5;
   reg [PT_W-1:0] dp_b_s5;
 
+  // The operands load on every cycle. In P10 the word stays in dp_hold_s4
+  // for both product cycles, because words arrive every second cycle.
   always @(posedge clk) begin
-    if (dp_tok_s4) begin
-      dp_a_s5 <= dp_xch ? dp_second : dp_first;
-      dp_b_s5 <= dp_xch ? dp_first : dp_second;
-    end
+    dp_a_s5 <= dp_xch ? dp_second : dp_first;
+    dp_b_s5 <= dp_xch ? dp_first : dp_second;
   end
 
   // ---------------------------------------------------------------------------
-  // s6: pre-adder and multiplier operand
+  // s6: butterfly sum and multiplier operands
   // ---------------------------------------------------------------------------
   wire [PT_W-1:0] dp_sum = pt_add(dp_a_s5, dp_b_s5);
   wire [PT_W-1:0] dp_dif = pt_sub(dp_a_s5, dp_b_s5);
 
-  reg [PT_W-1:0] dp_d_s6;
   reg [PT_W-1:0] dp_x_s6;
-  reg [PT_W-1:0] dp_w_s6;
   reg [CS_PT_W-1:0] dp_cs_hi_s6;
 
+  wire [PT_W-1:0] dp_d_s5 = md_p10 ? (dp_tok_s5 ? dp_sum : dp_dif) : md_fwd ? dp_dif : dp_b_s5;
+  wire [PT_W-1:0] dp_cs_lo = cs_operand(code_rd_data[CS_PT_W-1:0]);
+  wire [PT_W-1:0] dp_cs_hi = cs_operand(dp_cs_hi_s6);
+  wire [PT_W-1:0] dp_w_s5 = ~md_p10 ? {tw_im_s5, tw_re_s5} : dp_tok_s5 ? dp_cs_lo : dp_cs_hi;
+
   always @(posedge clk) begin
-    if (md_p10) begin
-      dp_d_s6 <= dp_tok_s5 ? dp_sum : dp_dif;
-    end else begin
-      dp_d_s6 <= md_fwd ? dp_dif : dp_b_s5;
-    end
-    dp_x_s6 <= md_fwd ? dp_sum : dp_a_s5;
-    if (md_p10) begin
-      dp_w_s6 <= dp_tok_s5 ? cs_operand(code_rd_data[CS_PT_W-1:0]) : cs_operand(dp_cs_hi_s6);
-    end else begin
-      dp_w_s6 <= {tw_im_s5, tw_re_s5};
-    end
+    dp_x_s6     <= md_fwd ? dp_sum : dp_a_s5;
     dp_cs_hi_s6 <= code_rd_data[2*CS_PT_W-1:CS_PT_W];
   end
 
   // ---------------------------------------------------------------------------
-  // s7, s8: complex multiplier
+  // s6 to s8: complex multiplier
   // ---------------------------------------------------------------------------
   wire [GA_PT_W-1:0] dp_z_re_s8;
   wire [GA_PT_W-1:0] dp_z_im_s8;
@@ -352,41 +348,37 @@ module ga_fft_dp (
   ga_fft_cmul u_cmul (
       .clk       (clk),
       .cm_code   (md_p10),
-      .cm_d_re_s6(dp_d_s6[GA_PT_W-1:0]),
-      .cm_d_im_s6(dp_d_s6[PT_W-1:GA_PT_W]),
-      .cm_w_re_s6(dp_w_s6[GA_PT_W-1:0]),
-      .cm_w_im_s6(dp_w_s6[PT_W-1:GA_PT_W]),
+      .cm_d_re_s5(dp_d_s5[GA_PT_W-1:0]),
+      .cm_d_im_s5(dp_d_s5[PT_W-1:GA_PT_W]),
+      .cm_w_re_s5(dp_w_s5[GA_PT_W-1:0]),
+      .cm_w_im_s5(dp_w_s5[PT_W-1:GA_PT_W]),
       .cm_z_re_s8(dp_z_re_s8),
       .cm_z_im_s8(dp_z_im_s8)
   );
 
-  reg [PT_W-1:0] dp_x_s7;
-  reg [PT_W-1:0] dp_x_s8;
+  // In P10 the x line is idle, so dp_x_s8 holds the first product of a word
+  // for one cycle, and it meets the second product at the post-adder.
+  wire [PT_W-1:0] dp_z = {dp_z_im_s8, dp_z_re_s8};
+
+  reg  [PT_W-1:0] dp_x_s7;
+  reg  [PT_W-1:0] dp_x_s8;
 
   always @(posedge clk) begin
     dp_x_s7 <= dp_x_s6;
-    dp_x_s8 <= dp_x_s7;
+    dp_x_s8 <= md_p10 ? dp_z : dp_x_s7;
   end
 
   // ---------------------------------------------------------------------------
   // s9: post-adder
   // ---------------------------------------------------------------------------
-  // In P10 the first product of a word waits one cycle in dp_u_s9 and meets
-  // the second product here.
-  wire [PT_W-1:0] dp_z = {dp_z_im_s8, dp_z_re_s8};
-
-  reg  [PT_W-1:0] dp_u_s9;
-
-  wire [PT_W-1:0] dp_left = md_p10 ? dp_u_s9 : dp_x_s8;
-  wire [PT_W-1:0] dp_post_add = pt_add(dp_left, dp_z);
-  wire [PT_W-1:0] dp_post_sub = pt_sub(dp_left, dp_z);
+  wire [PT_W-1:0] dp_post_add = pt_add(dp_x_s8, dp_z);
+  wire [PT_W-1:0] dp_post_sub = pt_sub(dp_x_s8, dp_z);
   wire            dp_direct = md_fwd & ~md_p10;
 
   reg  [PT_W-1:0] dp_o0_s9;
   reg  [PT_W-1:0] dp_o1_s9;
 
   always @(posedge clk) begin
-    dp_u_s9  <= dp_z;
     dp_o0_s9 <= dp_direct ? dp_x_s8 : dp_post_add;
     dp_o1_s9 <= dp_direct ? dp_z : dp_post_sub;
   end
@@ -399,14 +391,16 @@ module ga_fft_dp (
   // s10, s11: write data
   // ---------------------------------------------------------------------------
   // A pair writes its bank 0 word first and its bank 1 word one cycle later,
-  // which keeps the read-to-write distance odd.
+  // which keeps the read-to-write distance odd. Replay beats can have gaps,
+  // so the first butterfly is held until the second arrives.
   reg [PT_W-1:0] dp_lo0_s10;
   reg [PT_W-1:0] dp_lo1_s10;
+  reg [PT_W-1:0] dp_pend_hi_s10;
   reg [WD_W-1:0] dp_wr_s10;
-  reg [WD_W-1:0] dp_pend_word_s10;
 
   wire [WD_W-1:0] dp_word_a = {dp_o0_s9, dp_lo0_s10};
   wire [WD_W-1:0] dp_word_b = {dp_o1_s9, dp_lo1_s10};
+  wire [WD_W-1:0] dp_pend_word = {dp_pend_hi_s10, dp_swap_s10 ? dp_lo0_s10 : dp_lo1_s10};
   wire [WD_W-1:0] dp_load_word = {
     {GA_PT_W{1'b0}},
     load_chips[1] ? CODE_NEG : CODE_POS,
@@ -417,23 +411,23 @@ module ga_fft_dp (
     {(WD_W - GA_CODE_ROW_W) {1'b0}}, code_point(dp_o1_s9), code_point(dp_o0_s9)
   };
 
+  // The write word is read only in the cycle after a retirement, so it has
+  // no hold.
   always @(posedge clk) begin
     if (dp_tok_s9 & md_pair_out & ~dp_half_s9) begin
       dp_lo0_s10 <= dp_o0_s9;
       dp_lo1_s10 <= dp_o1_s9;
     end
-    if (dp_bf1_s9) begin
-      dp_pend_word_s10 <= dp_swap_s9 ? dp_word_a : dp_word_b;
-    end
+    dp_pend_hi_s10 <= dp_swap_s9 ? dp_o0_s9 : dp_o1_s9;
     if (load_take) begin
       dp_wr_s10 <= dp_load_word;
     end else if (dp_pend_s10) begin
-      dp_wr_s10 <= dp_pend_word_s10;
+      dp_wr_s10 <= dp_pend_word;
     end else if (dp_bf1_s9) begin
       dp_wr_s10 <= dp_swap_s9 ? dp_word_b : dp_word_a;
     end else if (md_code11) begin
       dp_wr_s10 <= dp_code_word;
-    end else if (md_p10) begin
+    end else begin
       dp_wr_s10 <= {dp_o1_s9, dp_o0_s9};
     end
   end
