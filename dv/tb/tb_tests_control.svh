@@ -5,10 +5,1984 @@
 class tb_tests_control extends tb_tests_search;
 
   // ---------------------------------------------------------------------------
+  // Constants and state
+  // ---------------------------------------------------------------------------
+  // verilog_format: off
+  localparam integer EXPECT_MODEL   = 0;
+  localparam integer EXPECT_ABORTED = 1;
+  localparam integer EXPECT_EITHER  = 2;
+  localparam integer LOG_SIZE       = 8192;
+  localparam integer PASS_CYCLES    = 1040;
+  localparam integer SCAN_CYCLES    = 1040;
+  localparam integer ABORT_POLL_MAX = 2 * GA_ABORT_BOUND;
+
+  int     expect_q       [$];
+  bit     irq_log        [LOG_SIZE];
+  int     res_wait_count [5];
+  bit     logger_on    = 1'b0;
+  longint abort_worst  = -1;
+  int     res_wait_max = 0;
+  // verilog_format: on
+
+  // ---------------------------------------------------------------------------
+  // Cycle bookkeeping
+  // ---------------------------------------------------------------------------
+  // irq is logged at every falling edge, when apb_access also samples prdata,
+  // so a register value and the pin can be compared on the same cycle.
+  task logger_start();
+    if (logger_on) return;
+    logger_on = 1'b1;
+    fork
+      forever begin
+        @(negedge clk);
+        irq_log[cycle%LOG_SIZE] = irq;
+      end
+    join_none
+  endtask
+
+  function longint irq_first(longint from, longint to);
+    for (longint c = from; c <= to; c++) if (irq_log[c%LOG_SIZE]) return c;
+    return -1;
+  endfunction
+
+  // Returns 1 ns after the edge that set cycle to edge_index.
+  task at_cycle(longint edge_index);
+    drive_edge();
+    while (cycle < edge_index) drive_edge();
+  endtask
+
+  // The write of an access started at cycle n lands on edge n + 3.
+  task write_at(longint edge_index, logic [11:0] addr, logic [31:0] data, output bit err);
+    check(cycle < edge_index - 3, $sformatf(
+          "write to 0x%03h planned for edge %0d started late at cycle %0d", addr, edge_index, cycle
+          ));
+    at_cycle(edge_index - 3);
+    apb_write(addr, data, err);
+    check_eq($sformatf("edge of the write to 0x%03h", addr), apb_cycle + 1, edge_index);
+  endtask
+
+  // A write and a read with no idle cycle between them, so the read samples
+  // the block one cycle after the write edge. Neither may wait.
+  task apb_pair(logic [11:0] write_addr, logic [31:0] data, logic [11:0] read_addr,
+                output logic [31:0] rdata, output bit write_err, output bit read_err,
+                output longint write_edge);
+    drive_edge();
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = write_addr;
+    pwdata = data;
+    drive_edge();
+    penable = 1'b1;
+    @(negedge clk);
+    check(pready, $sformatf("write to 0x%03h had a wait state", write_addr));
+    write_err  = pslverr;
+    write_edge = cycle + 1;
+    drive_edge();
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = read_addr;
+    pwdata  = rng.next();
+    drive_edge();
+    penable = 1'b1;
+    @(negedge clk);
+    check(pready, $sformatf("read of 0x%03h had a wait state", read_addr));
+    rdata = prdata;
+    read_err = pslverr;
+    apb_cycle = cycle;
+    drive_edge();
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task idle(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Jobs and expected outcomes
+  // ---------------------------------------------------------------------------
+  function job_t quick_job(int prn, int bin_count, int len, bit capture);
+    return job_new(prn, rng.next(), bin_count, len, rng.range(0, 255), capture);
+  endfunction
+
+  function void expect_clear();
+    expect_q.delete();
+  endfunction
+
+  task push(job_t job, int expect_kind);
+    job_push(job);
+    expect_q.push_back(expect_kind);
+  endtask
+
+  task push_staged(job_t job, int expect_kind);
+    job_push_staged(job);
+    expect_q.push_back(expect_kind);
+  endtask
+
+  // A refused push must leave the staging registers and STATUS as they were.
+  task push_refused(string why);
+    logic [31:0] status_old, status_new, search_before, search_after, irq_status;
+    bit err;
+    reg_read(GA_REG_STATUS, status_old);
+    reg_read(GA_REG_JOB_SEARCH, search_before);
+    reg_write(GA_REG_IRQ_STATUS, IRQ_JOB_ERR_BIT);
+    apb_write(GA_REG_JOB_PUSH, rng.next(), err);
+    check(err, $sformatf("push %s gave no pslverr", why));
+    reg_read(GA_REG_IRQ_STATUS, irq_status);
+    check(irq_status[GA_IRQ_JOB_ERR], $sformatf("push %s left JOB_ERR clear", why));
+    reg_read(GA_REG_STATUS, status_new);
+    check_eq($sformatf("STATUS after the push %s", why), status_new, status_old);
+    reg_read(GA_REG_JOB_SEARCH, search_after);
+    check_eq($sformatf("JOB_SEARCH after the push %s", why), search_after, search_before);
+    reg_write(GA_REG_IRQ_STATUS, IRQ_JOB_ERR_BIT);
+  endtask
+
+  function logic [31:0] aborted_info(int prn);
+    return {16'd0, 8'(prn), 6'd0, GA_ST_ABORTED};
+  endfunction
+
+  task aborted_check(res_t res);
+    job_t  job = sb_jobs.pop_front();
+    string who;
+    sb_results++;
+    sb_seen.push_back(res);
+    who = $sformatf("result %0d (PRN %0d)", sb_results, job.prn);
+    check_eq({who, " RES_INFO of an ABORTED result"}, res.info, aborted_info(job.prn));
+    check_eq({who, " RES_PHASE of an ABORTED result"}, res.phase, 0);
+    check_eq({who, " RES_PEAK1 of an ABORTED result"}, res.peak1, 0);
+    check_eq({who, " RES_PEAK2 of an ABORTED result"}, res.peak2, 0);
+    check_eq({who, " RES_TAG_LO of an ABORTED result"}, res.tag_lo, 0);
+    check_eq({who, " RES_TAG_HI of an ABORTED result"}, res.tag_hi, 0);
+    $display("RESULT %0d  PRN %0d  ABORTED", sb_results, job.prn);
+  endtask
+
+  task outcome_check(res_t res);
+    int expect_kind;
+    if (expect_q.size() == 0 || sb_jobs.size() == 0) begin
+      check(0, $sformatf("result 0x%08h without an accepted job", res.info));
+      return;
+    end
+    expect_kind = expect_q.pop_front();
+    if (expect_kind == EXPECT_ABORTED ||
+        (expect_kind == EXPECT_EITHER && res.info[1:0] == GA_ST_ABORTED))
+      aborted_check(res);
+    else result_check(res);
+  endtask
+
+  task res_wait_note();
+    int waits = apb_waits > 4 ? 4 : apb_waits;
+    res_wait_count[waits]++;
+    if (apb_waits > res_wait_max) res_wait_max = apb_waits;
+  endtask
+
+  // Pops count results in order and checks each against its job.
+  task drain(int count, longint limit);
+    logic   [31:0] status;
+    res_t          res;
+    int            got = 0;
+    longint        progress = cycle;
+    while (got < count) begin
+      reg_read(GA_REG_STATUS, status);
+      if (status[16:12] != 0) begin
+        result_read(res);
+        outcome_check(res);
+        result_pop();
+        got++;
+        progress = cycle;
+      end else begin
+        idle(rng.range(0, 63));
+        if (cycle - progress > limit) begin
+          error_count++;
+          $display("ERROR  cycle %0d  %0d of %0d results within %0d cycles", cycle, got, count,
+                   limit);
+          finish_test();
+        end
+      end
+    end
+  endtask
+
+  task scoreboard_empty(string when);
+    check_eq({"jobs without a result ", when}, sb_jobs.size(), 0);
+    check_eq({"expected outcomes left ", when}, expect_q.size(), 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Abort and its measurement
+  // ---------------------------------------------------------------------------
+  // Expects IRQ_ENABLE to hold ABORT_DONE alone and the bit to be clear.
+  // STATUS is polled until ABORT_BUSY falls, and each poll is checked
+  // against irq on its own cycle.
+  // A cap_valid of 2 leaves the capture fields of STATUS unchecked.
+  task abort_run(string phase, int results_after, int cap_valid, int cap_len, bit allow_idle,
+                 output longint took);
+    logic [31:0] status, value;
+    bit err, read_err;
+    longint write_edge, done_at;
+    int polls = 0;
+    bit busy_seen = 1'b0;
+
+    apb_pair(GA_REG_CTRL, 32'd1, GA_REG_STATUS, status, err, read_err, write_edge);
+    check(!err, {"CTRL write ", phase, " gave pslverr"});
+    check(!read_err, {"STATUS read after the CTRL write ", phase, " gave pslverr"});
+    check(
+        status[1] || allow_idle, $sformatf(
+        "abort %s: ABORT_BUSY low on the cycle after the CTRL write (STATUS 0x%08h)", phase, status
+        ));
+
+    forever begin
+      if (polls > 0) reg_read(GA_REG_STATUS, status);
+      polls++;
+      if (status[1]) busy_seen = 1'b1;
+      if (irq_log[apb_cycle%LOG_SIZE])
+        check(!status[1], $sformatf(
+              "abort %s: ABORT_BUSY high at cycle %0d with ABORT_DONE already set", phase, apb_cycle
+              ));
+      else
+        check(status[1], $sformatf(
+              "abort %s: ABORT_BUSY low at cycle %0d before ABORT_DONE", phase, apb_cycle));
+      if (!status[1] || cycle - write_edge >= ABORT_POLL_MAX) break;
+    end
+
+    check(busy_seen || allow_idle, $sformatf("abort %s: ABORT_BUSY never seen high", phase));
+    done_at = irq_first(write_edge, cycle - 1);
+    check(done_at >= 0, $sformatf("abort %s: irq for ABORT_DONE never rose", phase));
+    took = done_at - write_edge;
+    check(took >= 0 && took <= GA_ABORT_BOUND, $sformatf(
+          "abort %s: ABORT_DONE %0d cycles after the CTRL write", phase, took));
+    if (took > abort_worst) abort_worst = took;
+    $display("ABORT  %-28s done %0d cycles after the CTRL write, %0d polls", phase, took, polls);
+
+    if (cap_valid > 1) begin
+      reg_read(GA_REG_STATUS, value);
+      check_eq({"STATUS after the abort ", phase, " with the capture fields masked"},
+               value & ~32'h7C, status_word(0, 0, 0, 0, results_after));
+    end else
+      status_expect({"after the abort ", phase}, status_word(0, cap_valid, cap_len, 0, results_after
+                    ));
+    reg_read(GA_REG_IRQ_STATUS, value);
+    check(value[GA_IRQ_ABORT], {"ABORT_DONE clear after the abort ", phase});
+    if (allow_idle) check_eq({"IRQ_STATUS after the abort ", phase}, value, IRQ_ABORT_BIT);
+    reg_write(GA_REG_IRQ_STATUS, IRQ_ABORT_BIT);
+    reg_read(GA_REG_CTRL, value);
+    check_eq({"CTRL after the abort ", phase}, value, 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Common set-up
+  // ---------------------------------------------------------------------------
+  sat_t sat;
+
+  task setup(real if_hz, int limit, int fe_pattern);
+    cycle_limit = limit;
+    signal_begin(int'(test_seed), if_hz, 1.0);
+    sat = sat_draw(rng.range(1, 32), CN0_TRUTH);
+    sat_add(sat);
+    fe_mode = fe_pattern;
+    reset_dut(5);
+    expect_clear();
+    logger_start();
+    fe_program(if_step(if_hz), 32'd0, GA_DEC_STEP_RST, {22'd0, GA_QTHR_RST});
+  endtask
+
+  function job_t sat_search(int bin_count, int len, bit capture);
+    return job_new(sat.prn, carrier_word(sat.doppler_hz), bin_count, len, 8'h20, capture);
+  endfunction
+
+  // Cycles from the push to the result write, for a job on an idle engine
+  task job_latency(job_t job, output longint took);
+    longint push_edge;
+    reg_write(GA_REG_IRQ_STATUS, 32'h7);
+    reg_write(GA_REG_IRQ_ENABLE, IRQ_RESULT_BIT);
+    job_stage(job);
+    push_staged(job, EXPECT_MODEL);
+    push_edge = apb_cycle + 1;
+    wait_irq(400_000);
+    took = cycle - push_edge;
+    reg_write(GA_REG_IRQ_ENABLE, IRQ_ABORT_BIT);
+    reg_write(GA_REG_IRQ_STATUS, 32'h7);
+    drain(1, 1000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // top_abort
+  // ---------------------------------------------------------------------------
+  longint t_one_bin, t_two_bins, t_capture, cell_cycles, cell_start;
+  int capture_deltas[$] = '{-400, -4, -2, -1, 0, 1, 2, 4, 400};
+
+  // A running reuse job with queued jobs behind it, aborted at offset
+  // cycles after its push, then one job to show a clean restart.
+  task abort_search_at(string phase, int bin_count, longint offset, int queued);
+    job_t job;
+    longint push_edge, took;
+
+    job = sat_search(bin_count, 1, 1'b0);
+    job_stage(job);
+    push_staged(job, EXPECT_ABORTED);
+    push_edge = apb_cycle + 1;
+    for (int i = 0; i < queued; i++)
+      push(quick_job(100 + i, rng.range(1, 3), 1, i % 2 == 1), EXPECT_ABORTED);
+    check(cycle <= push_edge + offset - 4, $sformatf(
+          "abort %s planned %0d cycles after the push started late", phase, offset));
+    at_cycle(push_edge + offset - 3);
+    abort_run(phase, queued + 1, 1'b1, 1, 1'b0, took);
+    drain(queued + 1, 1000);
+
+    push(sat_search(1, 1, 1'b0), EXPECT_MODEL);
+    drain(1, 100_000);
+    scoreboard_empty({"after the abort ", phase});
+  endtask
+
+  // A capture job aborted delta cycles from the estimated end of its capture.
+  // Well before the end no capture may remain, well after it the capture
+  // must stay, and in between a capture left valid must be the complete one.
+  task abort_capture_end(longint capture_cycles, int delta);
+    job_t        job;
+    res_t        res;
+    logic [31:0] status;
+    longint push_edge, took, tag, first_sample;
+    string phase = $sformatf("capture end %0d", delta);
+
+    job = sat_search(1, 1, 1'b1);
+    job_stage(job);
+    push_staged(job, EXPECT_ABORTED);
+    push_edge = apb_cycle + 1;
+    first_sample = apb_fe_next;
+    at_cycle(push_edge + capture_cycles + delta - 3);
+    abort_run(phase, 1, 2, 0, 1'b0, took);
+    reg_read(GA_REG_STATUS, status);
+    if (delta < -100) check_eq({phase, " CAP_VALID"}, status[2], 0);
+    if (delta > 100) check_eq({phase, " CAP_VALID"}, status[2], 1);
+    check_eq({phase, " CAP_LEN"}, status[6:3], status[2] ? 1 : 0);
+    drain(1, 1000);
+
+    push(sat_search(1, 1, 1'b0), EXPECT_MODEL);
+    if (status[2]) begin
+      results_reach(1, 100_000);
+      result_read(res);
+      tag = {res.tag_hi[15:0], res.tag_lo};
+      check(tag >= first_sample && tag <= first_sample + TAG_SLACK, $sformatf(
+            "%s: tag 0x%0h of the kept capture is not the aborted capture job's (0x%0h)",
+            phase,
+            tag,
+            first_sample
+            ));
+      note($sformatf("%s: capture kept, tag 0x%0h", phase, tag));
+      model_capture(tag, 1);
+      sb_cap_valid = 1'b1;
+      sb_cap_len   = 1;
+      sb_cap_tag   = tag;
+      outcome_check(res);
+      result_pop();
+    end else begin
+      sb_cap_valid = 1'b0;
+      drain(1, 1000);
+    end
+    $display("ABORT  %s  capture %s", phase, status[2] ? "kept" : "dropped");
+  endtask
+
+  task test_abort();
+    job_t job;
+    longint push_edge, took, result_edge;
+    logic [31:0] value;
+    bit          err;
+    int kept = 0, lost = 0;
+
+    setup(2.5e5, 4_000_000, FE_NOMINAL);
+    reg_write(GA_REG_IRQ_ENABLE, IRQ_ABORT_BIT);
+
+    // nothing running, queue empty
+    abort_run("idle", 0, 1'b0, 0, 1'b1, took);
+    scoreboard_empty("after the idle abort");
+
+    // capture waiting for its first sample
+    fe_mode = FE_OFF;
+    push(sat_search(1, 1, 1'b1), EXPECT_ABORTED);
+    push(quick_job(201, 1, 1, 1'b0), EXPECT_ABORTED);
+    idle(200);
+    status_expect("with a capture waiting for samples", status_word(1, 0, 0, 1, 0));
+    abort_run("capture waiting for samples", 2, 1'b0, 0, 1'b0, took);
+    drain(2, 1000);
+    fe_mode = FE_NOMINAL;
+
+    // capture in progress, then a reuse job must find no capture
+    push(sat_search(1, 1, 1'b1), EXPECT_MODEL);
+    drain(1, 200_000);
+    status_expect("with a capture held", status_word(0, 1, 1, 0, 0));
+    push(sat_search(1, 1, 1'b1), EXPECT_ABORTED);
+    push(quick_job(202, 2, 1, 1'b0), EXPECT_ABORTED);
+    push(quick_job(203, 1, 1, 1'b1), EXPECT_ABORTED);
+    idle(rng.range(20_000, 50_000));
+    status_expect("during a capture", status_word(1, 0, 0, 2, 0));
+    abort_run("capture in progress", 3, 1'b0, 0, 1'b0, took);
+    sb_cap_valid = 1'b0;
+    drain(3, 1000);
+    push(quick_job(204, 1, 1, 1'b0), EXPECT_MODEL);
+    drain(1, 1000);
+    check_eq("status of a reuse job after an aborted capture", sb_seen[$].info[1:0],
+             GA_ST_NO_CAPTURE);
+    push(sat_search(1, 1, 1'b1), EXPECT_MODEL);
+    drain(1, 200_000);
+    scoreboard_empty("after the capture aborts");
+
+    // timing of reuse jobs on an idle engine
+    job_latency(sat_search(1, 1, 1'b0), t_one_bin);
+    job_latency(sat_search(2, 1, 1'b0), t_two_bins);
+    cell_cycles = t_two_bins - t_one_bin;
+    cell_start  = t_one_bin - cell_cycles - SCAN_CYCLES;
+    $display(
+        "TIMING  one bin %0d  two bins %0d  cell %0d  first cell from %0d cycles after the push",
+        t_one_bin, t_two_bins, cell_cycles, cell_start);
+    check(cell_cycles > 20 * 1024 && cell_cycles < 26_000, $sformatf(
+          "%0d cycles per bin, outside the cycle schedule", cell_cycles));
+
+    // around the end of a capture
+    job_latency(sat_search(1, 1, 1'b1), t_capture);
+    $display("TIMING  capture job %0d  capture about %0d cycles", t_capture, t_capture - t_one_bin);
+    foreach (capture_deltas[i]) abort_capture_end(t_capture - t_one_bin, capture_deltas[i]);
+    push(sat_search(1, 1, 1'b1), EXPECT_MODEL);
+    drain(1, 200_000);
+    scoreboard_empty("after the capture end sweep");
+
+    // the engine taking the job, the code program, then points of a cell
+    abort_search_at("as the job is taken", 1, 4, 0);
+    abort_search_at("code program", 1, cell_start / 3, 3);
+    abort_search_at("code program end", 1, cell_start - 200, 1);
+    abort_search_at("cell P0", 1, cell_start + PASS_CYCLES / 2, 2);
+    abort_search_at("cell P5", 1, cell_start + 5 * PASS_CYCLES + PASS_CYCLES / 2, 1);
+    abort_search_at("cell P9 to P10", 1, cell_start + 10 * PASS_CYCLES - 40, 2);
+    abort_search_at("cell P10", 1, cell_start + 10 * PASS_CYCLES + PASS_CYCLES, 1);
+    abort_search_at("cell P10 to P11", 1, cell_start + 12 * PASS_CYCLES, 2);
+    abort_search_at("cell P20", 1, cell_start + 20 * PASS_CYCLES + 600, 1);
+    abort_search_at("peak scan between bins", 2, cell_start + cell_cycles + SCAN_CYCLES / 2, 2);
+    abort_search_at("second bin P0", 3, cell_start + cell_cycles + PASS_CYCLES / 3, 2);
+
+    // abort edge swept across the measured result write
+    for (int delta = -4; delta <= 8; delta++) begin
+      job = sat_search(1, 1, 1'b0);
+      job_stage(job);
+      push_staged(job, EXPECT_EITHER);
+      push_edge = apb_cycle + 1;
+      push(quick_job(210 + delta, 1, 1, 1'b0), EXPECT_ABORTED);
+      push(quick_job(220 + delta, 2, 1, 1'b0), EXPECT_ABORTED);
+      result_edge = push_edge + t_one_bin;
+      at_cycle(result_edge + delta - 3);
+      abort_run($sformatf("result write %0d", delta), 3, 1'b1, 1, 1'b0, took);
+      reg_read(GA_REG_RES_INFO, value);
+      if (value[1:0] == GA_ST_ABORTED) lost++;
+      else kept++;
+      if (delta >= 0)
+        check(value[1:0] == GA_ST_OK, $sformatf(
+              "abort %0d cycles after the result write lost the result (RES_INFO 0x%08h)",
+              delta,
+              value
+              ));
+      drain(3, 1000);
+      push(sat_search(1, 1, 1'b0), EXPECT_MODEL);
+      drain(1, 100_000);
+    end
+    $display("ABORT  result write sweep  kept %0d  aborted %0d", kept, lost);
+
+    // A train of jobs without a capture ends one after another. Once one of
+    // them ends ABORTED, every later one must too.
+    for (int delta = 0; delta <= 18; delta += 2) begin
+      job = sat_search(1, 1, 1'b0);
+      job_stage(job);
+      push_staged(job, EXPECT_MODEL);
+      push_edge = apb_cycle + 1;
+      for (int i = 0; i < GA_QUEUE_DEPTH; i++)
+      push(quick_job(240 + i, rng.range(1, GA_BIN_MAX), rng.range(2, GA_CAP_MS_MAX), 1'b0),
+           EXPECT_EITHER);
+      at_cycle(push_edge + t_one_bin + delta - 3);
+      abort_run($sformatf("train of results %0d", delta), GA_QUEUE_DEPTH + 1, 1'b1, 1, 1'b0, took);
+      for (int i = 0; i <= GA_QUEUE_DEPTH; i++) begin
+        res_t res;
+        result_read(res);
+        if (res.info[1:0] == GA_ST_ABORTED)
+          for (int k = 1; k < expect_q.size(); k++) expect_q[k] = EXPECT_ABORTED;
+        outcome_check(res);
+        result_pop();
+      end
+      scoreboard_empty($sformatf("after the train of results %0d", delta));
+    end
+    push(sat_search(1, 1, 1'b0), EXPECT_MODEL);
+    drain(1, 100_000);
+
+    // idle again, after all of the above
+    reg_write(GA_REG_IRQ_STATUS, 32'h7);
+    abort_run("idle after traffic", 0, 1'b1, 1, 1'b1, took);
+    check(took > 3, $sformatf("idle abort of %0d cycles leaves no room for the clear sweep", took));
+    reg_read(GA_REG_IRQ_STATUS, value);
+    check_eq("IRQ_STATUS after the last abort", value & IRQ_ABORT_BIT, 0);
+
+    // ABORT_DONE cleared around the cycle it is set
+    for (int delta = -4; delta <= 3; delta++) begin
+      longint write_edge;
+      reg_write(GA_REG_IRQ_STATUS, 32'h7);
+      apb_write(GA_REG_CTRL, 32'd1, err);
+      write_edge = apb_cycle + 1;
+      write_at(write_edge + took + delta, GA_REG_IRQ_STATUS, IRQ_ABORT_BIT, err);
+      idle(GA_ABORT_BOUND);
+      reg_read(GA_REG_IRQ_STATUS, value);
+      check_eq($sformatf("ABORT_DONE after a clear %0d cycles from the event", delta),
+               value[GA_IRQ_ABORT], delta <= 0);
+      @(negedge clk);
+      check_eq($sformatf("irq after an ABORT_DONE clear %0d cycles from the event", delta), irq,
+               delta <= 0);
+    end
+
+    scoreboard_empty("at the end");
+    status_expect("at the end", status_word(0, 1, 1, 0, 0));
+    $display("ABORT  worst case %0d cycles against the bound of %0d", abort_worst, GA_ABORT_BOUND);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // top_abort_push
+  // ---------------------------------------------------------------------------
+  // One job running and seven queued are aborted. A push follows on the next
+  // access and is repeated until ABORT_DONE. Each push is judged by irq on
+  // the cycle the block samples it.
+  task abort_push_round(string name, bit read_each, bit abort_twice);
+    job_t        job;
+    logic [31:0] value;
+    bit err, done;
+    longint write_edge, done_at, took;
+    int refused = 0, accepted = 0, pushes = 0;
+
+    push(sat_search(2, 1, 1'b0), EXPECT_ABORTED);
+    for (int i = 0; i < 7; i++)
+      push(quick_job(110 + i, rng.range(1, 3), rng.range(1, 2), i % 3 == 0), EXPECT_ABORTED);
+    idle(rng.range(100, 3000));
+    status_expect({name, " with one job running and seven queued"}, status_word(1, 1, 1, 7, 0));
+
+    job = sat_search(1, 1, 1'b0);
+    job_stage(job);
+    reg_write(GA_REG_IRQ_STATUS, 32'h7);
+    reg_write(GA_REG_IRQ_ENABLE, IRQ_ABORT_BIT);
+
+    apb_write(GA_REG_CTRL, 32'd1, err);
+    check(!err, "CTRL write gave pslverr");
+    write_edge = apb_cycle + 1;
+    do begin
+      apb_write(GA_REG_JOB_PUSH, rng.next(), err);
+      pushes++;
+      done = irq_log[apb_cycle%LOG_SIZE];
+      if (!done) begin
+        check(err, $sformatf(
+              "%s: push at cycle %0d, %0d cycles into the abort, was accepted",
+              name,
+              apb_cycle,
+              apb_cycle - write_edge
+              ));
+        refused++;
+      end else
+        check(!err, $sformatf("%s: push at cycle %0d after ABORT_DONE was refused", name, apb_cycle
+              ));
+      if (!err) begin
+        job.fe_at_push = apb_fe_next;
+        job.cycle_at_push = apb_cycle;
+        sb_jobs.push_back(job);
+        expect_q.push_back(EXPECT_MODEL);
+        accepted++;
+      end
+      if (read_each) begin
+        reg_read(GA_REG_IRQ_STATUS, value);
+        if (err) check(value[GA_IRQ_JOB_ERR], {name, ": refused push left JOB_ERR clear"});
+        reg_write(GA_REG_IRQ_STATUS, IRQ_JOB_ERR_BIT);
+      end
+      if (abort_twice && pushes == 1) begin
+        apb_write(GA_REG_CTRL, 32'd1, err);
+        check(!err, "second CTRL write gave pslverr");
+      end
+    end while (!done && cycle - write_edge < ABORT_POLL_MAX);
+
+    done_at = irq_first(write_edge, cycle - 1);
+    took = done_at - write_edge;
+    check(done_at >= 0 && took <= GA_ABORT_BOUND, $sformatf(
+          "%s: ABORT_DONE %0d cycles after the CTRL write", name, took));
+    if (took > abort_worst) abort_worst = took;
+    $display("ABORT  %s  done %0d cycles after the CTRL write  pushes %0d  refused %0d", name,
+             took, pushes, refused);
+    check(refused > 0, {name, ": no push met the abort"});
+    check_eq({name, " pushes accepted after ABORT_DONE"}, accepted, 1);
+
+    reg_read(GA_REG_IRQ_STATUS, value);
+    check(value[GA_IRQ_ABORT], {name, ": ABORT_DONE clear"});
+    if (!read_each) check(value[GA_IRQ_JOB_ERR], {name, ": JOB_ERR clear after refused pushes"});
+    status_expect({name, " after the abort"}, status_word(1, 1, 1, 0, 8));
+
+    // no further ABORT_DONE, also after a CTRL write during the abort
+    reg_write(GA_REG_IRQ_STATUS, 32'h7);
+    idle(2 * GA_ABORT_BOUND);
+    reg_read(GA_REG_IRQ_STATUS, value);
+    check_eq({name, " IRQ_STATUS well after the abort"}, value, 0);
+    status_expect({name, " well after the abort"}, status_word(1, 1, 1, 0, 8));
+
+    drain(8 + accepted, 100_000);
+    push(sat_search(1, 1, 1'b0), EXPECT_MODEL);
+    drain(1, 100_000);
+    scoreboard_empty({"after ", name});
+  endtask
+
+  // The CTRL write is followed with no idle cycle by pushes on every second
+  // cycle, the first sampled on the cycle after the write. The staged job
+  // ends without a capture, so pushes after ABORT_DONE are judged by the
+  // credit alone.
+  task abort_push_burst();
+    job_t        job;
+    logic [31:0] value;
+    bit err, done = 1'b0;
+    longint write_edge, took = -1;
+    int refused = 0, accepted = 0, after_done = 0;
+
+    push(sat_search(2, 1, 1'b0), EXPECT_ABORTED);
+    for (int i = 0; i < 7; i++) push(quick_job(160 + i, rng.range(1, 3), 1, 1'b0), EXPECT_ABORTED);
+    idle(rng.range(100, 3000));
+    job = quick_job(170, 3, 4, 1'b0);
+    job_stage(job);
+    reg_write(GA_REG_IRQ_STATUS, 32'h7);
+    reg_write(GA_REG_IRQ_ENABLE, IRQ_ABORT_BIT);
+
+    drive_edge();
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = GA_REG_CTRL;
+    pwdata = 32'd1;
+    drive_edge();
+    penable = 1'b1;
+    @(negedge clk);
+    write_edge = cycle + 1;
+    while (after_done < 3 && cycle - write_edge < ABORT_POLL_MAX) begin
+      drive_edge();
+      penable = 1'b0;
+      paddr   = GA_REG_JOB_PUSH;
+      pwdata  = rng.next();
+      drive_edge();
+      penable = 1'b1;
+      @(negedge clk);
+      check(pready, "push in a burst had a wait state");
+      err = pslverr;
+      if (!done && irq) begin
+        done = 1'b1;
+        took = cycle - write_edge;
+      end
+      if (!done) begin
+        check(
+            err, $sformatf(
+            "push %0d cycles after the CTRL write, before ABORT_DONE, accepted", cycle - write_edge
+            ));
+        refused++;
+      end else begin
+        after_done++;
+        if (accepted + 8 < GA_CREDIT)
+          check(
+              !err, $sformatf(
+              "push %0d cycles after the CTRL write, after ABORT_DONE, refused", cycle - write_edge
+              ));
+      end
+      if (!err) begin
+        sb_jobs.push_back(job);
+        expect_q.push_back(EXPECT_MODEL);
+        accepted++;
+      end
+    end
+    drive_edge();
+    psel = 1'b0;
+    penable = 1'b0;
+
+    check(took >= 0 && took <= GA_ABORT_BOUND, $sformatf(
+          "pushes on every second cycle: ABORT_DONE %0d cycles after the CTRL write", took));
+    if (took > abort_worst) abort_worst = took;
+    $display(
+        "ABORT  pushes on every second cycle  done %0d cycles after the CTRL write  refused %0d  accepted %0d",
+        took, refused, accepted);
+    reg_read(GA_REG_IRQ_STATUS, value);
+    check_eq("IRQ_STATUS after the push burst", value,
+             IRQ_RESULT_BIT | IRQ_JOB_ERR_BIT | IRQ_ABORT_BIT);
+    idle(50);
+    status_expect("after the push burst", status_word(0, 1, 1, 0, 8 + accepted));
+    drain(8 + accepted, 1000);
+    push(sat_search(1, 1, 1'b0), EXPECT_MODEL);
+    drain(1, 100_000);
+    scoreboard_empty("after the push burst");
+  endtask
+
+  task test_abort_push();
+    setup(2.5e5, 2_000_000, FE_NOMINAL);
+    push(sat_search(1, 1, 1'b1), EXPECT_MODEL);
+    drain(1, 200_000);
+    abort_push_round("back-to-back pushes", 1'b0, 1'b0);
+    abort_push_round("pushes with JOB_ERR reads", 1'b1, 1'b0);
+    abort_push_round("pushes and a second abort", 1'b0, 1'b1);
+    abort_push_burst();
+    status_expect("at the end", status_word(0, 1, 1, 0, 0));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // top_queue
+  // ---------------------------------------------------------------------------
+  task results_reach(int count, longint limit);
+    logic   [31:0] status;
+    longint        start = cycle;
+    do begin
+      reg_read(GA_REG_STATUS, status);
+      if (status[16:12] < count) idle(rng.range(0, 63));
+    end while (status[16:12] < count && cycle - start < limit);
+    check_eq($sformatf("STATUS.RESULTS within %0d cycles", limit), status[16:12], count);
+  endtask
+
+  // Pops results unread, then drops them from the scoreboard.
+  task pop_unread(int count);
+    for (int i = 0; i < count; i++) begin
+      result_pop();
+      void'(sb_jobs.pop_front());
+      void'(expect_q.pop_front());
+      sb_results++;
+    end
+  endtask
+
+  function job_t no_capture_job(int prn);
+    return quick_job(prn, rng.range(1, GA_BIN_MAX), rng.range(2, GA_CAP_MS_MAX), 1'b0);
+  endfunction
+
+  // A search job ends at a known edge with a job queued behind it. A push, a
+  // pop or a RES_INFO read is placed delta cycles from its result write,
+  // with unread results in the FIFO (empty_fifo clear) or none.
+  task result_write_meet(string kind, int delta, bit empty_fifo, longint latency);
+    job_t job, late;
+    res_t        res;
+    logic [31:0] value;
+    bit          err;
+    longint push_edge, target;
+    int unread = empty_fifo ? 0 : 2;
+    string what = $sformatf(
+        "%s %0d cycles from a result write%s", kind, delta, empty_fifo ? " into an empty FIFO" : ""
+    );
+
+    for (int i = 0; i < unread; i++) push(no_capture_job(180 + i), EXPECT_MODEL);
+    results_reach(unread, 1000);
+    job = sat_search(1, 1, 1'b0);
+    job_stage(job);
+    push_staged(job, EXPECT_MODEL);
+    push_edge = apb_cycle + 1;
+    push(no_capture_job(190), EXPECT_MODEL);
+    late = no_capture_job(191);
+    job_stage(late);
+    target = push_edge + latency + delta;
+
+    case (kind)
+      "push": begin
+        write_at(target, GA_REG_JOB_PUSH, rng.next(), err);
+        check(!err, {what, " refused"});
+        if (!err) begin
+          late.fe_at_push = apb_fe_next;
+          sb_jobs.push_back(late);
+          expect_q.push_back(EXPECT_MODEL);
+        end
+      end
+      "pop": begin
+        write_at(target, GA_REG_RES_POP, rng.next(), err);
+        check(err == empty_fifo, {what, empty_fifo ? " gave no pslverr" : " gave pslverr"});
+        if (!err) begin
+          void'(sb_jobs.pop_front());
+          void'(expect_q.pop_front());
+          sb_results++;
+        end
+      end
+      default: begin
+        at_cycle(target - 3);
+        reg_read(GA_REG_RES_INFO, value);
+        res_wait_note();
+        $display("MEET   %s  %0d wait states  RES_INFO 0x%08h", what, apb_waits, value);
+        if (!empty_fifo)
+          check_eq({what, " RES_INFO"}, value, {16'd0, 8'(sb_jobs[0].prn), 8'(GA_ST_NO_CAPTURE)});
+        else begin
+          do reg_read(GA_REG_RES_INFO, res.info); while (res.info == 0 && cycle - target < 1000);
+          check(value == 0 || value == res.info, $sformatf(
+                "%s RES_INFO 0x%08h, neither empty nor the head 0x%08h", what, value, res.info));
+        end
+      end
+    endcase
+    drain(sb_jobs.size(), 100_000);
+    scoreboard_empty({"after a ", what});
+    status_expect({"after a ", what}, status_word(0, 1, 1, 0, 0));
+  endtask
+
+  // Eight jobs without a capture queued behind a search end on consecutive
+  // takes, so the result RAM sees a train of writes and takes. A RES_INFO
+  // read is placed delta cycles from the first result write.
+  task result_train_read(int delta, longint latency);
+    job_t          job;
+    logic   [31:0] value;
+    longint        push_edge;
+    string         what = $sformatf("read %0d cycles from a train of result writes", delta);
+
+    job = sat_search(1, 1, 1'b0);
+    job_stage(job);
+    push_staged(job, EXPECT_MODEL);
+    push_edge = apb_cycle + 1;
+    for (int i = 0; i < GA_QUEUE_DEPTH; i++) push(no_capture_job(230 + i), EXPECT_MODEL);
+    at_cycle(push_edge + latency + delta - 3);
+    reg_read(GA_REG_RES_INFO, value);
+    res_wait_note();
+    $display("MEET   %s  %0d wait states  RES_INFO 0x%08h", what, apb_waits, value);
+    for (int i = 0; i < 6; i++) begin
+      reg_read(GA_REG_RES_INFO, value);
+      res_wait_note();
+    end
+    drain(sb_jobs.size(), 100_000);
+    scoreboard_empty({"after a ", what});
+  endtask
+
+  task test_queue();
+    job_t job;
+    logic [31:0] value, head;
+    bit     err;
+    int     prn = 120;
+    longint latency;
+
+    setup(2.5e5, 3_500_000, FE_NOMINAL);
+    push(sat_search(1, 1, 1'b1), EXPECT_MODEL);
+    drain(1, 200_000);
+
+    // eight queued behind a capture that waits for samples
+    fe_mode = FE_OFF;
+    push(sat_search(1, 1, 1'b1), EXPECT_MODEL);
+    idle(50);
+    status_expect("with a capture waiting", status_word(1, 0, 0, 0, 0));
+    for (int i = 0; i < GA_QUEUE_DEPTH; i++) begin
+      job = i < 2 ? sat_search(1, 1, 1'b0) : no_capture_job(prn + i);
+      push(job, EXPECT_MODEL);
+    end
+    prn += GA_QUEUE_DEPTH;
+    status_expect("with a full queue", status_word(1, 0, 0, 8, 0));
+    job_stage(sat_search(1, 1, 1'b0));
+    push_refused("with eight queued and one running");
+
+    // results left unread use up the credit
+    fe_mode = FE_NOMINAL;
+    results_reach(9, 300_000);
+    status_expect("with nine results", status_word(0, 1, 1, 0, 9));
+    fe_mode = FE_OFF;
+    push(sat_search(1, 1, 1'b1), EXPECT_MODEL);
+    for (int i = 0; i < 6; i++) begin
+      job = i == 0 ? sat_search(1, 1, 1'b0) : no_capture_job(prn + i);
+      push(job, EXPECT_MODEL);
+    end
+    prn += 6;
+    status_expect("with the credit used up", status_word(1, 0, 0, 6, 9));
+    job = no_capture_job(prn++);
+    job_stage(job);
+    push_refused("with nine results, one running and six queued");
+    drain(1, 1000);
+    push_staged(job, EXPECT_MODEL);
+    push_refused("with eight results, one running and seven queued");
+    drain(1, 1000);
+    push_staged(job, EXPECT_MODEL);
+    drain(1, 1000);
+    status_expect("with a full queue and free credit", status_word(1, 0, 0, 8, 6));
+    push_refused("with a full queue and free credit");
+
+    // drained while results arrive
+    fe_mode = FE_NOMINAL;
+    drain(15, 300_000);
+    scoreboard_empty("after the credit steps");
+    status_expect("after the credit steps", status_word(0, 1, 1, 0, 0));
+
+    // back-to-back pushes of one staged job, then credit refusal
+    job = no_capture_job(prn++);
+    job_stage(job);
+    for (int i = 0; i < GA_CREDIT; i++) push_staged(job, EXPECT_MODEL);
+    idle(20);
+    status_expect("after sixteen back-to-back pushes", status_word(0, 1, 1, 0, 16));
+    push_refused("with sixteen results");
+
+    // back-to-back pops, then the head must be the next job in order
+    pop_unread(5);
+    status_expect("after five back-to-back pops", status_word(0, 1, 1, 0, 11));
+    drain(11, 1000);
+
+    // pushes and pops alternating with a label per job
+    for (int i = 0; i < 40; i++) begin
+      reg_write(GA_REG_JOB_CODE, {16'd0, 8'd0, 8'(prn)});
+      job.prn = prn++;
+      job.g2  = 0;
+      push_staged(job, EXPECT_MODEL);
+      if (i % 3 != 0) begin
+        reg_read(GA_REG_RES_INFO, head);
+        check_eq("RES_INFO of the head between pushes", head, {
+                 16'd0, 8'(sb_jobs[0].prn), 8'(GA_ST_NO_CAPTURE)});
+        pop_unread(1);
+      end
+    end
+    drain(sb_jobs.size(), 1000);
+
+    // reads of the head while search results are written behind it
+    push(sat_search(1, 1, 1'b0), EXPECT_MODEL);
+    push(sat_search(2, 1, 1'b0), EXPECT_MODEL);
+    for (int i = 0; i < 4; i++) push(no_capture_job(prn++), EXPECT_MODEL);
+    drain(6, 100_000);
+
+    // a push, a pop or a read meeting a result write
+    job_latency(sat_search(1, 1, 1'b0), latency);
+    for (int delta = -3; delta <= 5; delta++) begin
+      result_write_meet("push", delta, 1'b0, latency);
+      result_write_meet("push", delta, 1'b1, latency);
+      result_write_meet("pop", delta, 1'b0, latency);
+      result_write_meet("read", delta, 1'b0, latency);
+      result_write_meet("read", delta, 1'b1, latency);
+    end
+
+    for (int delta = -2; delta <= 16; delta++) result_train_read(delta, latency);
+
+    // RESULT cleared around the cycle of the result write
+    reg_write(GA_REG_IRQ_ENABLE, IRQ_RESULT_BIT);
+    for (int delta = -2; delta <= 2; delta++) begin
+      longint push_edge;
+      job = sat_search(1, 1, 1'b0);
+      job_stage(job);
+      push_staged(job, EXPECT_MODEL);
+      push_edge = apb_cycle + 1;
+      write_at(push_edge + latency + delta, GA_REG_IRQ_STATUS, IRQ_RESULT_BIT, err);
+      idle(20);
+      reg_read(GA_REG_IRQ_STATUS, value);
+      check_eq($sformatf("RESULT after a clear %0d cycles from the result write", delta),
+               value[GA_IRQ_RESULT], delta <= 0);
+      @(negedge clk);
+      check_eq($sformatf("irq after a RESULT clear %0d cycles from the result write", delta), irq,
+               delta <= 0);
+      drain(1, 1000);
+      reg_write(GA_REG_IRQ_STATUS, IRQ_RESULT_BIT);
+    end
+    reg_write(GA_REG_IRQ_ENABLE, 32'd0);
+
+    scoreboard_empty("at the end");
+    status_expect("at the end", status_word(0, 1, 1, 0, 0));
+    apb_write(GA_REG_RES_POP, 32'd0, err);
+    check(err, "RES_POP on an empty FIFO gave no pslverr");
+    reg_read(GA_REG_IRQ_STATUS, value);
+    check_eq("IRQ_STATUS JOB_ERR at the end", value[GA_IRQ_JOB_ERR], 0);
+    $display("MEET   result read wait states: max %0d  histogram %0d %0d %0d %0d %0d",
+             res_wait_max, res_wait_count[0], res_wait_count[1], res_wait_count[2],
+             res_wait_count[3], res_wait_count[4]);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // top_apb_random
+  // ---------------------------------------------------------------------------
+  // verilog_format: off
+  localparam integer BIT_CLEAR     = 0;
+  localparam integer BIT_SET       = 1;
+  localparam integer BIT_UNKNOWN   = 2;
+  localparam integer RANDOM_CYCLES = 600_000;
+  // verilog_format: on
+
+  // verilog_format: off
+  logic [31:0] shadow         [logic [11:0]];
+  logic [31:0] shadow_mask    [logic [11:0]];
+  logic [31:0] head_probe     [logic [11:0]];
+  logic [11:0] rw_addrs       [$];
+  int          epoch_q        [$];
+  bit          window_accepts [$];
+  int          op_count       [string];
+  int          seen_status    [4];
+
+  int          accepted           = 0;
+  int          popped             = 0;
+  int          aborts             = 0;
+  int          results_floor      = 0;
+  int          queued_last        = 0;
+  bit          abort_active       = 1'b0;
+  bit          cleared_in_abort   = 1'b0;
+  bit          job_err_bit        = 1'b0;
+  int          abort_bit          = BIT_CLEAR;
+  longint      abort_edge         = 0;
+  int          written_pre_clear  = 0;
+  int          written_post_clear = 0;
+  int          credit_refusals    = 0;
+  int          queue_unsure       = 0;
+  int          window_pushes      = 0;
+  int          result_bit_checks  = 0;
+  // verilog_format: on
+
+  function void trace(string what);
+    if ($test$plusargs("trace")) $display("TRACE  cycle %0d  %s", cycle, what);
+  endfunction
+
+  function void op_note(string name);
+    if (op_count.exists(name)) op_count[name]++;
+    else op_count[name] = 1;
+  endfunction
+
+  function void shadow_set(logic [11:0] addr, logic [31:0] mask, logic [31:0] value);
+    shadow_mask[addr] = mask;
+    shadow[addr] = value & mask;
+    rw_addrs.push_back(addr);
+  endfunction
+
+  // Reads STATUS, checks it against the counts and returns the results written.
+  task status_sample(output int written);
+    logic [31:0] status;
+    int queued, results, busy;
+    reg_read(GA_REG_STATUS, status);
+    queued  = status[11:8];
+    results = status[16:12];
+    busy    = status[0];
+    check_eq("STATUS reserved bits", status & ~32'h0001_FF7F, 0);
+    check_eq("STATUS capture fields", status[6:2], {4'd1, 1'b1});
+    check(queued <= GA_QUEUE_DEPTH && results <= GA_RESULT_DEPTH, $sformatf(
+          "STATUS 0x%08h counts out of range", status));
+    check_eq($sformatf("STATUS 0x%08h QUEUED + BUSY + RESULTS against jobs outstanding", status),
+             queued + busy + results, accepted - popped);
+    check(results >= results_floor, $sformatf(
+          "STATUS.RESULTS %0d below the %0d results seen before", results, results_floor));
+    trace($sformatf(
+          "STATUS 0x%05h at %0d  abort_active %0d  bit %0d",
+          status,
+          apb_cycle,
+          abort_active,
+          abort_bit
+          ));
+    results_floor = results;
+    queued_last = queued;
+    written = popped + results;
+
+    if (status[1]) begin
+      check(abort_active, $sformatf(
+            "ABORT_BUSY high with no abort requested (STATUS 0x%08h)", status));
+      check(cycle - abort_edge <= GA_ABORT_BOUND + 4, $sformatf(
+            "ABORT_BUSY high %0d cycles after the CTRL write", cycle - abort_edge));
+      foreach (window_accepts[i])
+      check(!window_accepts[i], "push accepted while ABORT_BUSY was high before and after it");
+      window_accepts.delete();
+    end else if (abort_active) begin
+      abort_active = 1'b0;
+      window_accepts.delete();
+      if (!cleared_in_abort) abort_bit = BIT_SET;
+    end
+  endtask
+
+  function job_t staged_job();
+    logic [31:0] code = shadow[GA_REG_JOB_CODE];
+    logic [31:0] search = shadow[GA_REG_JOB_SEARCH];
+    job_t job = job_new(
+        code[7:0], shadow[GA_REG_JOB_DOPP], search[5:0], search[11:8], search[23:16], search[24]
+    );
+    job.g2 = code[25:16];
+    return job;
+  endfunction
+
+  task shadow_write(logic [11:0] addr, logic [31:0] value);
+    reg_write(addr, value);
+    shadow[addr] = value & shadow_mask[addr];
+  endtask
+
+  task rnd_push();
+    logic [31:0] search;
+    int          kind = rng.range(0, 99);
+    int bin_total, len, written, pending_long = 0;
+    bit err, must_refuse = 1'b0, must_accept = 1'b0, in_window;
+    job_t job;
+
+    foreach (sb_jobs[i]) if (sb_jobs[i].len == 1) pending_long++;
+    if (kind < 20) begin
+      op_note("push out of range");
+      bin_total = rng.range(0, 1) ? 0 : rng.range(GA_BIN_MAX + 1, 63);
+      len = rng.range(1, GA_CAP_MS_MAX);
+      if (rng.range(0, 1)) begin
+        bin_total = rng.range(1, GA_BIN_MAX);
+        len = rng.range(0, 1) ? 0 : rng.range(GA_CAP_MS_MAX + 1, 15);
+      end
+      must_refuse = 1'b1;
+    end else if (kind < 50 && pending_long == 0) begin
+      op_note("push search");
+      bin_total = rng.range(1, 2);
+      len = 1;
+    end else begin
+      op_note("push without capture");
+      bin_total = rng.range(1, GA_BIN_MAX);
+      len = rng.range(2, GA_CAP_MS_MAX);
+    end
+    if (rng.range(0, 3) == 0)
+      shadow_write(GA_REG_JOB_CODE, rng.range(0, 1) ? rng.next() : {6'd0, 10'(ga_mdl_g2_for_prn(
+                   rng.range(1, 32))), 8'd0, 8'(rng.range(1, 255))});
+    if (rng.range(0, 3) == 0) shadow_write(GA_REG_JOB_DOPP, rng.next());
+    search = rng.next() & ~32'h010F_003F;
+    search[11:8] = 4'(len);
+    search[5:0] = 6'(bin_total);
+    shadow_write(GA_REG_JOB_SEARCH, search);
+    job = staged_job();
+
+    in_window = abort_active;
+    if (!must_refuse && accepted - popped >= GA_CREDIT) begin
+      must_refuse = 1'b1;
+      credit_refusals++;
+    end else if (!must_refuse && !in_window) begin
+      if (accepted - popped < GA_QUEUE_DEPTH) must_accept = 1'b1;
+      else begin
+        status_sample(written);
+        in_window   = abort_active;
+        must_accept = !in_window && queued_last < GA_QUEUE_DEPTH;
+        if (!in_window && !must_accept) queue_unsure++;
+      end
+    end
+    if (in_window) window_pushes++;
+
+    apb_write(GA_REG_JOB_PUSH, rng.next(), err);
+    if (must_refuse)
+      check(err, $sformatf(
+            "push of BINS %0d LEN %0d with %0d outstanding accepted",
+            job.bin_count,
+            job.len,
+            accepted - popped
+            ));
+    if (must_accept)
+      check(!err, $sformatf(
+            "push of BINS %0d LEN %0d with %0d outstanding refused",
+            job.bin_count,
+            job.len,
+            accepted - popped
+            ));
+    if (in_window) window_accepts.push_back(!err);
+    if (err) job_err_bit = 1'b1;
+    else begin
+      job.fe_at_push = apb_fe_next;
+      job.cycle_at_push = apb_cycle;
+      sb_jobs.push_back(job);
+      expect_q.push_back(EXPECT_MODEL);
+      epoch_q.push_back(aborts);
+      accepted++;
+    end
+  endtask
+
+  task rnd_head_pop();
+    res_t        res;
+    logic [31:0] probe;
+    logic [11:0] addr;
+    int          epoch;
+    result_read(res);
+    res_wait_note();
+    if (head_probe.first(addr))
+      do begin
+        case (addr)
+          GA_REG_RES_INFO:   probe = res.info;
+          GA_REG_RES_PHASE:  probe = res.phase;
+          GA_REG_RES_PEAK1:  probe = res.peak1;
+          GA_REG_RES_PEAK2:  probe = res.peak2;
+          GA_REG_RES_TAG_LO: probe = res.tag_lo;
+          default:           probe = res.tag_hi;
+        endcase
+        check_eq($sformatf("earlier read of 0x%03h against the head", addr), head_probe[addr],
+                 probe);
+      end while (head_probe.next(
+          addr
+      ));
+    head_probe.delete();
+
+    epoch = epoch_q.pop_front();
+    if (expect_q.size() > 0 && expect_q[0] != EXPECT_MODEL && res.info[1:0] == GA_ST_ABORTED)
+      for (int i = 1; i < expect_q.size(); i++)
+        if (epoch_q[i-1] == epoch) expect_q[i] = EXPECT_ABORTED;
+    seen_status[res.info[1:0]]++;
+    outcome_check(res);
+    result_pop();
+    popped++;
+    results_floor--;
+  endtask
+
+  task rnd_irq_read();
+    logic [31:0] value;
+    int written_before, written_after, abort_expected;
+    bit err;
+    status_sample(written_before);
+    abort_expected = abort_bit;
+    apb_read(GA_REG_IRQ_STATUS, value, err);
+    check(!err, "IRQ_STATUS read gave pslverr");
+    trace($sformatf("IRQ_STATUS 0x%0h at %0d", value, apb_cycle));
+    check_eq("irq against IRQ_STATUS and the enables", irq_log[apb_cycle%LOG_SIZE],
+             (value & shadow[GA_REG_IRQ_ENABLE]) != 0);
+    status_sample(written_after);
+    check_eq("IRQ_STATUS reserved bits", value & ~32'h7, 0);
+    check_eq("IRQ_STATUS.JOB_ERR", value[GA_IRQ_JOB_ERR], job_err_bit);
+    if (abort_expected != BIT_UNKNOWN)
+      check_eq("IRQ_STATUS.ABORT_DONE", value[GA_IRQ_ABORT], abort_expected);
+    if (written_before > written_post_clear) begin
+      check(value[GA_IRQ_RESULT], "IRQ_STATUS.RESULT clear after a result was written");
+      result_bit_checks++;
+    end
+    if (written_after == written_pre_clear) begin
+      check(!value[GA_IRQ_RESULT], "IRQ_STATUS.RESULT set with no result written since its clear");
+      result_bit_checks++;
+    end
+  endtask
+
+  task rnd_irq_clear();
+    logic [31:0] bits = rng.range(1, 7);
+    int written_before, written_after;
+    status_sample(written_before);
+    reg_write(GA_REG_IRQ_STATUS, bits | (rng.next() & 32'hFFFF_FFF8));
+    trace($sformatf("IRQ_STATUS clear 0x%0h at edge %0d", bits, apb_cycle + 1));
+
+    // the abort state of the read before the clear decides ABORT_DONE
+    if (bits[GA_IRQ_JOB_ERR]) job_err_bit = 1'b0;
+    if (bits[GA_IRQ_ABORT]) begin
+      if (abort_active) begin
+        abort_bit = BIT_UNKNOWN;
+        cleared_in_abort = 1'b1;
+      end else abort_bit = BIT_CLEAR;
+    end
+    status_sample(written_after);
+    if (bits[GA_IRQ_RESULT]) begin
+      written_pre_clear  = written_before;
+      written_post_clear = written_after;
+    end
+  endtask
+
+  task rnd_abort();
+    bit err;
+    foreach (expect_q[i]) if (expect_q[i] == EXPECT_MODEL) expect_q[i] = EXPECT_EITHER;
+    apb_write(GA_REG_CTRL, 32'd1 | (rng.next() & 32'hFFFF_FFFE), err);
+    check(!err, "CTRL write gave pslverr");
+    aborts++;
+    trace($sformatf("abort written at edge %0d", apb_cycle + 1));
+    abort_active = 1'b1;
+    abort_edge = apb_cycle + 1;
+    cleared_in_abort = 1'b0;
+    if (abort_bit != BIT_SET) abort_bit = BIT_UNKNOWN;
+    window_accepts.delete();
+  endtask
+
+  function logic [11:0] unmapped_addr();
+    logic [11:0] addr;
+    if (rng.range(0, 1)) begin
+      addr = reg_map[rng.range(0, reg_map.size()-1)].addr;
+      return addr + 12'(rng.range(1, 3));
+    end
+    do addr = 12'(rng.next()); while (is_mapped(addr));
+    return addr;
+  endfunction
+
+  task test_apb_random();
+    logic [31:0] value;
+    logic [11:0] addr;
+    bit err, fill = 1'b1;
+    int written, pick, start_cycle;
+    string name;
+
+    setup(2.5e5, 1_500_000, FE_NOMINAL);
+    reg_map_build();
+    push(sat_search(1, 1, 1'b1), EXPECT_MODEL);
+    epoch_q.push_back(0);
+    accepted = 1;
+    drain(1, 200_000);
+    void'(epoch_q.pop_front());
+    popped = 1;
+    written_pre_clear = 1;
+    written_post_clear = 1;
+    reg_write(GA_REG_IRQ_STATUS, 32'h7);
+
+    shadow_set(GA_REG_IRQ_ENABLE, 32'h0000_0007, 32'h0);
+    shadow_set(GA_REG_FE_IF, 32'hFFFF_FFFF, fe_if_reg);
+    shadow_set(GA_REG_FE_OFFSET, 32'hFFFF_FFFF, fe_offset_reg);
+    shadow_set(GA_REG_FE_DEC, 32'hFFFF_FFFF, fe_dec_reg);
+    shadow_set(GA_REG_FE_QUANT, 32'h0000_03FF, fe_quant_reg);
+    shadow_set(GA_REG_JOB_CODE, 32'h03FF_00FF, 32'h0);
+    shadow_set(GA_REG_JOB_DOPP, 32'hFFFF_FFFF, 32'h0);
+    shadow_set(GA_REG_JOB_SEARCH, 32'h01FF_0F3F, 32'h0);
+    foreach (rw_addrs[i]) reg_write(rw_addrs[i], shadow[rw_addrs[i]]);
+
+    start_cycle = cycle;
+    while (cycle - start_cycle < RANDOM_CYCLES) begin
+      if (rng.range(0, 49) == 0) fill = !fill;
+      pick = rng.range(0, 999);
+      if (pick < 220) rnd_push();
+      else if (pick < 330) begin
+        if (results_floor > 0 && (!fill || rng.range(0, 3) == 0)) begin
+          op_note("head read and pop");
+          rnd_head_pop();
+        end else begin
+          op_note("STATUS read");
+          status_sample(written);
+        end
+      end else if (pick < 400) begin
+        op_note("STATUS read");
+        status_sample(written);
+      end else if (pick < 460) begin
+        op_note("IRQ_STATUS read");
+        rnd_irq_read();
+      end else if (pick < 510) begin
+        op_note("IRQ_STATUS clear");
+        rnd_irq_clear();
+      end else if (pick < 590) begin
+        op_note("read-write register write");
+        addr = rw_addrs[rng.range(0, rw_addrs.size()-1)];
+        shadow_write(addr, rng.next());
+      end else if (pick < 670) begin
+        op_note("read-write register read");
+        addr = rw_addrs[rng.range(0, rw_addrs.size()-1)];
+        reg_read(addr, value);
+        check_eq($sformatf("read of 0x%03h against its last write", addr), value, shadow[addr]);
+      end else if (pick < 710) begin
+        op_note("read-only register write");
+        do pick = rng.range(0, reg_map.size() - 1); while (reg_map[pick].writable);
+        apb_write(reg_map[pick].addr, rng.next(), err);
+        check(err, $sformatf("write of read-only %s gave no pslverr", reg_map[pick].name));
+      end else if (pick < 770) begin
+        op_note("unmapped access");
+        addr = unmapped_addr();
+        if (rng.range(0, 1)) begin
+          apb_write(addr, rng.next(), err);
+          check(err, $sformatf("write of unmapped 0x%03h gave no pslverr", addr));
+        end else begin
+          apb_read(addr, value, err);
+          check(err, $sformatf("read of unmapped 0x%03h gave no pslverr", addr));
+          check_eq($sformatf("read of unmapped 0x%03h", addr), value, 0);
+        end
+      end else if (pick < 800) begin
+        op_note("ID and write-only reads");
+        case (rng.range(
+            0, 3
+        ))
+          0: begin
+            reg_read(GA_REG_ID, value);
+            check_eq("ID", value, GA_ID_VALUE);
+          end
+          1: begin
+            reg_read(GA_REG_CTRL, value);
+            check_eq("read of CTRL", value, 0);
+          end
+          2: begin
+            reg_read(GA_REG_JOB_PUSH, value);
+            check_eq("read of JOB_PUSH", value, 0);
+          end
+          default: begin
+            reg_read(GA_REG_RES_POP, value);
+            check_eq("read of RES_POP", value, 0);
+          end
+        endcase
+      end else if (pick < 850) begin
+        op_note("result register read");
+        addr = GA_REG_RES_INFO + 12'(4 * rng.range(0, 5));
+        reg_read(addr, value);
+        res_wait_note();
+        if (accepted == popped) check_eq($sformatf("read of 0x%03h with no job", addr), value, 0);
+        else if (results_floor > 0) head_probe[addr] = value;
+      end else if (pick < 870) begin
+        if (accepted == popped) begin
+          op_note("pop on empty");
+          apb_write(GA_REG_RES_POP, rng.next(), err);
+          check(err, "RES_POP with no job gave no pslverr");
+        end else begin
+          op_note("CTRL write of zero");
+          reg_write(GA_REG_CTRL, rng.next() & 32'hFFFF_FFFE);
+        end
+      end else if (pick < 875) begin
+        op_note("abort");
+        rnd_abort();
+      end else if (pick < 990) begin
+        op_note("idle");
+        idle(rng.range(0, 300));
+      end else begin
+        op_note("long idle");
+        idle(rng.range(5000, 20_000));
+      end
+    end
+
+    // all results out, then a clean search
+    start_cycle = cycle;
+    while (accepted > popped && cycle - start_cycle < 400_000) begin
+      status_sample(written);
+      if (results_floor > 0) rnd_head_pop();
+      else idle(rng.range(0, 200));
+    end
+    check_eq("jobs left after the random traffic", accepted - popped, 0);
+    scoreboard_empty("after the random traffic");
+    epoch_q.delete();
+    status_sample(written);
+    rnd_irq_read();
+    fe_program(fe_if_reg, fe_offset_reg, fe_dec_reg, fe_quant_reg);
+    push(sat_search(1, 1, 1'b0), EXPECT_MODEL);
+    drain(1, 100_000);
+    scoreboard_empty("at the end");
+
+    if (op_count.first(name))
+      do $display("OPS    %-28s %0d", name, op_count[name]); while (op_count.next(name));
+    $display("OPS    aborts %0d  jobs %0d  OK %0d  NO_CAPTURE %0d  ABORTED %0d", aborts, accepted,
+             seen_status[GA_ST_OK], seen_status[GA_ST_NO_CAPTURE], seen_status[GA_ST_ABORTED]);
+    $display("OPS    credit refusals %0d  pushes with the queue unknown %0d  in an abort %0d",
+             credit_refusals, queue_unsure, window_pushes);
+    $display(
+        "OPS    RESULT bit checks %0d  result read wait states: max %0d  histogram %0d %0d %0d %0d %0d",
+        result_bit_checks, res_wait_max, res_wait_count[0], res_wait_count[1], res_wait_count[2],
+        res_wait_count[3], res_wait_count[4]);
+
+    // the seed must have reached every kind of event the scoreboard judges
+    check(
+        seen_status[GA_ST_OK] > 0 && seen_status[GA_ST_NO_CAPTURE] > 0 &&
+          seen_status[GA_ST_ABORTED] > 0,
+        "random traffic missed a result status");
+    check(credit_refusals > 0, "random traffic never used up the credit");
+    check(window_pushes > 0, "random traffic never pushed during an abort");
+    check(result_bit_checks > 0, "random traffic never decided IRQ_STATUS.RESULT");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // top_reset
+  // ---------------------------------------------------------------------------
+  // rst_n falls at a random point inside a cycle and rises 1 ns after an
+  // edge. Access attempts run while it is low. The first access after the
+  // release starts on the cycle the block leaves reset.
+  task reset_pulse(string when, bit first_write);
+    logic [31:0] value;
+    res_t        empty;
+    int          low_cycles = rng.range(1, 6);
+
+    drive_edge();
+    #(real'(rng.range(0, 12)) + 0.5);
+    rst_n = 1'b0;
+    #0.5;
+    check(!pready, {"pready high just after rst_n fell ", when});
+    check(!irq, {"irq high just after rst_n fell ", when});
+    for (int i = 0; i < low_cycles; i++) begin
+      drive_edge();
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = rng.next() % 2;
+      paddr = GA_REG_ID;
+      drive_edge();
+      penable = 1'b1;
+      @(negedge clk);
+      check(!pready, {"pready high in reset ", when});
+      check(!irq, {"irq high in reset ", when});
+    end
+    drive_edge();
+    psel = 1'b0;
+    penable = 1'b0;
+    rst_n = 1'b1;
+    @(negedge clk);
+    check(!pready, {"pready high in the cycle rst_n rose ", when});
+    check(!irq, {"irq high in the cycle rst_n rose ", when});
+    @(negedge clk);
+    check(!pready, {"pready high one cycle after rst_n rose ", when});
+    check(!irq, {"irq high one cycle after rst_n rose ", when});
+    drive_edge();
+    scoreboard_clear();
+    expect_clear();
+
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = first_write;
+    paddr = first_write ? GA_REG_JOB_DOPP : GA_REG_ID;
+    pwdata = 32'hA5C3_0F96;
+    drive_edge();
+    penable = 1'b1;
+    @(negedge clk);
+    check(pready, {"first access after the release had a wait state ", when});
+    check(!pslverr, {"first access after the release gave pslverr ", when});
+    if (!first_write) check_eq({"ID read first after the release ", when}, prdata, GA_ID_VALUE);
+    drive_edge();
+    psel = 1'b0;
+    penable = 1'b0;
+    if (first_write) begin
+      reg_read(GA_REG_JOB_DOPP, value);
+      check_eq({"JOB_DOPP written first after the release ", when}, value, 32'hA5C3_0F96);
+      reg_write(GA_REG_JOB_DOPP, 32'd0);
+    end
+
+    regs_reset_values({"after a reset ", when});
+    result_read(empty);
+    check({empty.info, empty.phase, empty.peak1, empty.peak2, empty.tag_lo, empty.tag_hi} == 0, {
+          "result registers not zero after a reset ", when});
+    idle(1000);
+    status_expect({"1000 cycles after a reset ", when}, 32'd0);
+    fe_program(fe_if_reg, fe_offset_reg, fe_dec_reg, fe_quant_reg);
+  endtask
+
+
+  // A capture job pushed as soon as possible after the reset, on a bus with
+  // a sample every cycle, so its tag shows the port accepting samples.
+  task reset_restart(string when);
+    job_t job = sat_search(1, 1, 1'b1);
+    fe_mode = FE_EVERY;
+    job.check_tag = 1'b1;
+    push(job, EXPECT_MODEL);
+    push(sat_search(2, 1, 1'b0), EXPECT_MODEL);
+    drain(2, 100_000);
+    scoreboard_empty({"after the restart ", when});
+    fe_mode = FE_NOMINAL;
+  endtask
+
+  task test_reset();
+    logic [31:0] value;
+    bit          err;
+
+    setup(2.5e5, 2_000_000, FE_NOMINAL);
+    reg_map_build();
+
+    // during a capture
+    push(sat_search(1, 1, 1'b1), EXPECT_MODEL);
+    idle(rng.range(1000, 60_000));
+    status_expect("during the capture", status_word(1, 0, 0, 0, 0));
+    reset_pulse("during a capture", 1'b0);
+    reset_restart("after a capture");
+
+    // in the middle of a transform
+    push(sat_search(3, 1, 1'b0), EXPECT_MODEL);
+    idle(rng.range(13_000, 70_000));
+    status_expect("during the search", status_word(1, 1, 1, 0, 0));
+    reset_pulse("during the search", 1'b1);
+    reset_restart("after the search");
+
+    // queued jobs, unread results and irq high
+    reg_write(GA_REG_IRQ_ENABLE, 32'h7);
+    for (int i = 0; i < 3; i++) push(no_capture_job(130 + i), EXPECT_MODEL);
+    push(sat_search(2, 1, 1'b0), EXPECT_MODEL);
+    for (int i = 0; i < 4; i++) push(quick_job(140 + i, 1, 1, i % 2), EXPECT_MODEL);
+    idle(rng.range(100, 20_000));
+    status_expect("with results, a search and a queue", status_word(1, 1, 1, 4, 3));
+    check(irq, "irq low with results and RESULT enabled");
+    reset_pulse("with results and a queue", 1'b0);
+    reset_restart("after results and a queue");
+
+    // during an abort
+    reg_write(GA_REG_IRQ_ENABLE, 32'h7);
+    push(sat_search(2, 1, 1'b0), EXPECT_MODEL);
+    for (int i = 0; i < 5; i++) push(quick_job(150 + i, 1, 1, 1'b0), EXPECT_MODEL);
+    idle(rng.range(100, 5000));
+    apb_write(GA_REG_CTRL, 32'd1, err);
+    check(!err, "CTRL write gave pslverr");
+    idle(rng.range(0, 4));
+    reset_pulse("during an abort", 1'b1);
+    idle(2 * GA_ABORT_BOUND);
+    reg_read(GA_REG_IRQ_STATUS, value);
+    check_eq("IRQ_STATUS after a reset during an abort", value, 0);
+    reset_restart("after an abort");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // top_regs_header
+  // ---------------------------------------------------------------------------
+  logic [31:0] header[string];
+  logic [31:0] from_defs[string];
+  logic [31:0] from_spec[string];
+
+  function logic [31:0] hv(string name);
+    if (!header.exists(name)) begin
+      check(0, {"register header has no ", name});
+      return 0;
+    end
+    return header[name];
+  endfunction
+
+  function void tables_build();
+    // verilog_format: off
+    from_defs["GA_REG_ID"]          = GA_REG_ID;
+    from_defs["GA_REG_CTRL"]        = GA_REG_CTRL;
+    from_defs["GA_REG_STATUS"]      = GA_REG_STATUS;
+    from_defs["GA_REG_IRQ_STATUS"]  = GA_REG_IRQ_STATUS;
+    from_defs["GA_REG_IRQ_ENABLE"]  = GA_REG_IRQ_ENABLE;
+    from_defs["GA_REG_FE_IF"]       = GA_REG_FE_IF;
+    from_defs["GA_REG_FE_OFFSET"]   = GA_REG_FE_OFFSET;
+    from_defs["GA_REG_FE_DEC"]      = GA_REG_FE_DEC;
+    from_defs["GA_REG_FE_QUANT"]    = GA_REG_FE_QUANT;
+    from_defs["GA_REG_JOB_CODE"]    = GA_REG_JOB_CODE;
+    from_defs["GA_REG_JOB_DOPP"]    = GA_REG_JOB_DOPP;
+    from_defs["GA_REG_JOB_SEARCH"]  = GA_REG_JOB_SEARCH;
+    from_defs["GA_REG_JOB_PUSH"]    = GA_REG_JOB_PUSH;
+    from_defs["GA_REG_RES_INFO"]    = GA_REG_RES_INFO;
+    from_defs["GA_REG_RES_PHASE"]   = GA_REG_RES_PHASE;
+    from_defs["GA_REG_RES_PEAK1"]   = GA_REG_RES_PEAK1;
+    from_defs["GA_REG_RES_PEAK2"]   = GA_REG_RES_PEAK2;
+    from_defs["GA_REG_RES_TAG_LO"]  = GA_REG_RES_TAG_LO;
+    from_defs["GA_REG_RES_TAG_HI"]  = GA_REG_RES_TAG_HI;
+    from_defs["GA_REG_RES_POP"]     = GA_REG_RES_POP;
+    from_defs["GA_ID_VALUE"]        = GA_ID_VALUE;
+    from_defs["GA_DEC_STEP_RST"]    = GA_DEC_STEP_RST;
+    from_defs["GA_QTHR_RST"]        = 32'(GA_QTHR_RST);
+    from_defs["GA_IRQ_RESULT"]      = GA_IRQ_RESULT;
+    from_defs["GA_IRQ_JOB_ERR"]     = GA_IRQ_JOB_ERR;
+    from_defs["GA_IRQ_ABORT"]       = GA_IRQ_ABORT;
+    from_defs["GA_BIN_STEP"]        = GA_BIN_STEP;
+    from_defs["GA_BIN_MAX"]         = GA_BIN_MAX;
+    from_defs["GA_CAP_MS_MAX"]      = GA_CAP_MS_MAX;
+    from_defs["GA_ST_OK"]           = 32'(GA_ST_OK);
+    from_defs["GA_ST_NO_CAPTURE"]   = 32'(GA_ST_NO_CAPTURE);
+    from_defs["GA_ST_ABORTED"]      = 32'(GA_ST_ABORTED);
+    from_defs["GA_QUEUE_DEPTH"]     = GA_QUEUE_DEPTH;
+    from_defs["GA_RESULT_DEPTH"]    = GA_RESULT_DEPTH;
+    from_defs["GA_CREDIT"]          = GA_CREDIT;
+    from_defs["GA_ABORT_BOUND"]     = GA_ABORT_BOUND;
+
+    // register map and field tables of interface.rst
+    from_spec["GA_REG_ID"]                   = 32'h000;
+    from_spec["GA_REG_CTRL"]                 = 32'h004;
+    from_spec["GA_REG_STATUS"]               = 32'h008;
+    from_spec["GA_REG_IRQ_STATUS"]           = 32'h00C;
+    from_spec["GA_REG_IRQ_ENABLE"]           = 32'h010;
+    from_spec["GA_REG_FE_IF"]                = 32'h020;
+    from_spec["GA_REG_FE_OFFSET"]            = 32'h024;
+    from_spec["GA_REG_FE_DEC"]               = 32'h028;
+    from_spec["GA_REG_FE_QUANT"]             = 32'h02C;
+    from_spec["GA_REG_JOB_CODE"]             = 32'h040;
+    from_spec["GA_REG_JOB_DOPP"]             = 32'h044;
+    from_spec["GA_REG_JOB_SEARCH"]           = 32'h048;
+    from_spec["GA_REG_JOB_PUSH"]             = 32'h04C;
+    from_spec["GA_REG_RES_INFO"]             = 32'h080;
+    from_spec["GA_REG_RES_PHASE"]            = 32'h084;
+    from_spec["GA_REG_RES_PEAK1"]            = 32'h088;
+    from_spec["GA_REG_RES_PEAK2"]            = 32'h08C;
+    from_spec["GA_REG_RES_TAG_LO"]           = 32'h090;
+    from_spec["GA_REG_RES_TAG_HI"]           = 32'h094;
+    from_spec["GA_REG_RES_POP"]              = 32'h098;
+    from_spec["GA_ID_VALUE"]                 = 32'h4741_0100;
+    from_spec["GA_DEC_STEP_RST"]             = 32'h2008_0201;
+    from_spec["GA_QTHR_RST"]                 = 32'd37;
+    from_spec["GA_CTRL_RESET"]               = 32'd0;
+    from_spec["GA_STATUS_RESET"]             = 32'd0;
+    from_spec["GA_IRQ_STATUS_RESET"]         = 32'd0;
+    from_spec["GA_IRQ_ENABLE_RESET"]         = 32'd0;
+    from_spec["GA_FE_IF_RESET"]              = 32'd0;
+    from_spec["GA_FE_OFFSET_RESET"]          = 32'd0;
+    from_spec["GA_FE_DEC_RESET"]             = 32'h2008_0201;
+    from_spec["GA_FE_QUANT_RESET"]           = 32'd37;
+    from_spec["GA_JOB_CODE_RESET"]           = 32'd0;
+    from_spec["GA_JOB_DOPP_RESET"]           = 32'd0;
+    from_spec["GA_JOB_SEARCH_RESET"]         = 32'd0;
+    from_spec["GA_CTRL_ABORT_SHIFT"]         = 0;
+    from_spec["GA_CTRL_ABORT_MASK"]          = 32'h0000_0001;
+    from_spec["GA_STATUS_BUSY_SHIFT"]        = 0;
+    from_spec["GA_STATUS_BUSY_MASK"]         = 32'h0000_0001;
+    from_spec["GA_STATUS_ABORT_BUSY_SHIFT"]  = 1;
+    from_spec["GA_STATUS_ABORT_BUSY_MASK"]   = 32'h0000_0002;
+    from_spec["GA_STATUS_CAP_VALID_SHIFT"]   = 2;
+    from_spec["GA_STATUS_CAP_VALID_MASK"]    = 32'h0000_0004;
+    from_spec["GA_STATUS_CAP_LEN_SHIFT"]     = 3;
+    from_spec["GA_STATUS_CAP_LEN_MASK"]      = 32'h0000_0078;
+    from_spec["GA_STATUS_QUEUED_SHIFT"]      = 8;
+    from_spec["GA_STATUS_QUEUED_MASK"]       = 32'h0000_0F00;
+    from_spec["GA_STATUS_RESULTS_SHIFT"]     = 12;
+    from_spec["GA_STATUS_RESULTS_MASK"]      = 32'h0001_F000;
+    from_spec["GA_IRQ_RESULT"]               = 0;
+    from_spec["GA_IRQ_JOB_ERR"]              = 1;
+    from_spec["GA_IRQ_ABORT"]                = 2;
+    from_spec["GA_IRQ_RESULT_MASK"]          = 32'h0000_0001;
+    from_spec["GA_IRQ_JOB_ERR_MASK"]         = 32'h0000_0002;
+    from_spec["GA_IRQ_ABORT_MASK"]           = 32'h0000_0004;
+    from_spec["GA_IRQ_ALL_MASK"]             = 32'h0000_0007;
+    from_spec["GA_FE_STEP_MASK"]             = 32'hFFFF_FFFF;
+    from_spec["GA_FE_QUANT_THRESH_SHIFT"]    = 0;
+    from_spec["GA_FE_QUANT_THRESH_MASK"]     = 32'h0000_03FF;
+    from_spec["GA_JOB_CODE_PRN_SHIFT"]       = 0;
+    from_spec["GA_JOB_CODE_PRN_MASK"]        = 32'h0000_00FF;
+    from_spec["GA_JOB_CODE_G2_INIT_SHIFT"]   = 16;
+    from_spec["GA_JOB_CODE_G2_INIT_MASK"]    = 32'h03FF_0000;
+    from_spec["GA_JOB_DOPP_CENTRE_MASK"]     = 32'hFFFF_FFFF;
+    from_spec["GA_BIN_STEP"]                 = 32'h0010_0000;
+    from_spec["GA_JOB_SEARCH_BINS_SHIFT"]    = 0;
+    from_spec["GA_JOB_SEARCH_BINS_MASK"]     = 32'h0000_003F;
+    from_spec["GA_JOB_SEARCH_LEN_SHIFT"]     = 8;
+    from_spec["GA_JOB_SEARCH_LEN_MASK"]      = 32'h0000_0F00;
+    from_spec["GA_JOB_SEARCH_THRESH_SHIFT"]  = 16;
+    from_spec["GA_JOB_SEARCH_THRESH_MASK"]   = 32'h00FF_0000;
+    from_spec["GA_JOB_SEARCH_CAPTURE_SHIFT"] = 24;
+    from_spec["GA_JOB_SEARCH_CAPTURE_MASK"]  = 32'h0100_0000;
+    from_spec["GA_BIN_MAX"]                  = 41;
+    from_spec["GA_CAP_MS_MAX"]               = 8;
+    from_spec["GA_RES_INFO_STATUS_SHIFT"]    = 0;
+    from_spec["GA_RES_INFO_STATUS_MASK"]     = 32'h0000_0003;
+    from_spec["GA_RES_INFO_DETECT_SHIFT"]    = 2;
+    from_spec["GA_RES_INFO_DETECT_MASK"]     = 32'h0000_0004;
+    from_spec["GA_RES_INFO_PRN_SHIFT"]       = 8;
+    from_spec["GA_RES_INFO_PRN_MASK"]        = 32'h0000_FF00;
+    from_spec["GA_RES_INFO_BIN_SHIFT"]       = 16;
+    from_spec["GA_RES_INFO_BIN_MASK"]        = 32'h003F_0000;
+    from_spec["GA_RES_INFO_EXP_SHIFT"]       = 24;
+    from_spec["GA_RES_INFO_EXP_MASK"]        = 32'h7F00_0000;
+    from_spec["GA_RES_PHASE_MASK"]           = 32'h0000_07FF;
+    from_spec["GA_RES_PEAK1_MASK"]           = 32'h0003_FFFF;
+    from_spec["GA_RES_PEAK2_MASK"]           = 32'h0003_FFFF;
+    from_spec["GA_RES_TAG_LO_MASK"]          = 32'hFFFF_FFFF;
+    from_spec["GA_RES_TAG_HI_MASK"]          = 32'h0000_FFFF;
+    from_spec["GA_ST_OK"]                    = 0;
+    from_spec["GA_ST_NO_CAPTURE"]            = 1;
+    from_spec["GA_ST_ABORTED"]               = 2;
+    from_spec["GA_QUEUE_DEPTH"]              = 8;
+    from_spec["GA_RESULT_DEPTH"]             = 16;
+    from_spec["GA_CREDIT"]                   = 16;
+    from_spec["GA_ABORT_BOUND"]              = 256;
+    // verilog_format: on
+  endfunction
+
+  task header_load();
+    string path, name;
+    logic [31:0] value;
+    int fd, code, lines = 0, count = -1;
+
+    if (!$value$plusargs("regs_header=%s", path)) begin
+      check(0, "no +regs_header=<file> given");
+      return;
+    end
+    fd = $fopen(path, "r");
+    check(fd != 0, {"cannot open ", path});
+    if (fd == 0) return;
+    forever begin
+      code = $fscanf(fd, "%s %h\n", name, value);
+      if (code != 2) break;
+      if (name == "END") count = value;
+      else begin
+        header[name] = value;
+        lines++;
+      end
+    end
+    $fclose(fd);
+    check(count >= 0, {"no END line in ", path});
+    check_eq("constants read from the header", lines, count);
+    check_eq("distinct constants in the header", header.num(), count);
+    $display("HEADER  %0d constants from %s", lines, path);
+  endtask
+
+  // Every header constant against ga_defs.vh where it is defined there, and
+  // against the tables of interface.rst.
+  function void header_against_tables();
+    string name;
+    if (header.first(name))
+      do begin
+        if (from_defs.exists(name))
+          check_eq({name, " of the header against ga_defs.vh"}, header[name], from_defs[name]);
+        check(from_spec.exists(name), {name, " of the header has no entry in interface.rst"});
+        if (from_spec.exists(name))
+          check_eq({name, " of the header against interface.rst"}, header[name], from_spec[name]);
+      end while (header.next(
+          name
+      ));
+    if (from_spec.first(name))
+      do check(header.exists(name), {"register header lacks ", name}); while (from_spec.next(name));
+  endfunction
+
+  function void field_pair(string field);
+    logic [31:0] mask = hv({field, "_MASK"});
+    logic [31:0] shift = hv({field, "_SHIFT"});
+    check(
+        mask != 0 && shift < 32 && mask[shift] && (shift == 0 || (mask & ((32'd1 << shift) - 1)) == 0),
+        $sformatf("%s_SHIFT %0d is not the lowest bit of %s_MASK 0x%08h", field, shift, field, mask
+        ));
+  endfunction
+
+  task reg_field_walk(string reg_name, string fields[$]);
+    logic [11:0] addr = 12'(hv({"GA_REG_", reg_name}));
+    logic [31:0] all = 0, value, mask;
+    foreach (fields[i]) begin
+      mask = hv(fields[i]);
+      check_eq($sformatf("%s overlaps other fields of %s", fields[i], reg_name), all & mask, 0);
+      all |= mask;
+    end
+    reg_write(addr, 32'hFFFF_FFFF);
+    reg_read(addr, value);
+    check_eq({reg_name, " after writing all ones against the header fields"}, value, all);
+    foreach (fields[i]) begin
+      mask = hv(fields[i]);
+      reg_write(addr, mask);
+      reg_read(addr, value);
+      check_eq({reg_name, " after writing ", fields[i]}, value, mask);
+      reg_write(addr, ~mask);
+      reg_read(addr, value);
+      check_eq({reg_name, " after writing all but ", fields[i]}, value, all & ~mask);
+    end
+    reg_write(addr, hv({"GA_", reg_name, "_RESET"}));
+  endtask
+
+  function logic [31:0] field_get(logic [31:0] word, string field);
+    return (word & hv({field, "_MASK"})) >> hv({field, "_SHIFT"});
+  endfunction
+
+  task test_regs_header();
+    string regs[$];
+    logic [31:0] value, status;
+    bit   err;
+    res_t res;
+    job_t job;
+    int m_detect, m_bin, m_phase, m_peak1, m_peak2, m_exp;
+
+    cycle_limit = 600_000;
+    signal_begin(int'(test_seed), 2.5e5, 1.0);
+    sat = sat_draw(rng.range(1, 32), CN0_TRUTH);
+    sat_add(sat);
+    fe_mode = FE_OFF;
+    reset_dut(4);
+    expect_clear();
+    logger_start();
+    tables_build();
+    header_load();
+    header_against_tables();
+
+    // reset values over APB
+    regs = '{
+        "CTRL",
+        "STATUS",
+        "IRQ_STATUS",
+        "IRQ_ENABLE",
+        "FE_IF",
+        "FE_OFFSET",
+        "FE_DEC",
+        "FE_QUANT",
+        "JOB_CODE",
+        "JOB_DOPP",
+        "JOB_SEARCH"
+    };
+    foreach (regs[i]) begin
+      reg_read(12'(hv({"GA_REG_", regs[i]})), value);
+      check_eq({regs[i], " after reset against GA_", regs[i], "_RESET"}, value, hv(
+               {"GA_", regs[i], "_RESET"}));
+    end
+    reg_read(12'(hv("GA_REG_ID")), value);
+    check_eq("ID against GA_ID_VALUE", value, hv("GA_ID_VALUE"));
+
+    // shifts, and each writable field by writing it alone and all ones
+    regs = '{
+        "GA_CTRL_ABORT",
+        "GA_STATUS_BUSY",
+        "GA_STATUS_ABORT_BUSY",
+        "GA_STATUS_CAP_VALID",
+        "GA_STATUS_CAP_LEN",
+        "GA_STATUS_QUEUED",
+        "GA_STATUS_RESULTS",
+        "GA_FE_QUANT_THRESH",
+        "GA_JOB_CODE_PRN",
+        "GA_JOB_CODE_G2_INIT",
+        "GA_JOB_SEARCH_BINS",
+        "GA_JOB_SEARCH_LEN",
+        "GA_JOB_SEARCH_THRESH",
+        "GA_JOB_SEARCH_CAPTURE",
+        "GA_RES_INFO_STATUS",
+        "GA_RES_INFO_DETECT",
+        "GA_RES_INFO_PRN",
+        "GA_RES_INFO_BIN",
+        "GA_RES_INFO_EXP"
+    };
+    foreach (regs[i]) field_pair(regs[i]);
+    check_eq("GA_IRQ_ALL_MASK against the cause masks", hv("GA_IRQ_ALL_MASK"), hv(
+             "GA_IRQ_RESULT_MASK") | hv("GA_IRQ_JOB_ERR_MASK") | hv("GA_IRQ_ABORT_MASK"));
+    reg_field_walk("IRQ_ENABLE",
+                   '{"GA_IRQ_RESULT_MASK", "GA_IRQ_JOB_ERR_MASK", "GA_IRQ_ABORT_MASK"});
+    reg_field_walk("FE_IF", '{"GA_FE_STEP_MASK"});
+    reg_field_walk("FE_OFFSET", '{"GA_FE_STEP_MASK"});
+    reg_field_walk("FE_DEC", '{"GA_FE_STEP_MASK"});
+    reg_field_walk("FE_QUANT", '{"GA_FE_QUANT_THRESH_MASK"});
+    reg_field_walk("JOB_CODE", '{"GA_JOB_CODE_PRN_MASK", "GA_JOB_CODE_G2_INIT_MASK"});
+    reg_field_walk("JOB_DOPP", '{"GA_JOB_DOPP_CENTRE_MASK"});
+    reg_field_walk("JOB_SEARCH",
+                   '{
+                       "GA_JOB_SEARCH_BINS_MASK",
+                       "GA_JOB_SEARCH_LEN_MASK",
+                       "GA_JOB_SEARCH_THRESH_MASK",
+                       "GA_JOB_SEARCH_CAPTURE_MASK"
+                   });
+
+    // interrupt causes from their events
+    apb_write(GA_REG_JOB_PUSH, 32'd0, err);
+    check(err, "push of the reset staging registers gave no pslverr");
+    reg_read(GA_REG_IRQ_STATUS, value);
+    check_eq("IRQ_STATUS after a refused push", value, hv("GA_IRQ_JOB_ERR_MASK"));
+    check_eq("GA_IRQ_JOB_ERR against its mask", 32'd1 << hv("GA_IRQ_JOB_ERR"), hv(
+             "GA_IRQ_JOB_ERR_MASK"));
+    reg_write(GA_REG_IRQ_STATUS, hv("GA_IRQ_JOB_ERR_MASK"));
+    reg_write(GA_REG_CTRL, hv("GA_CTRL_ABORT_MASK"));
+    idle(GA_ABORT_BOUND);
+    reg_read(GA_REG_IRQ_STATUS, value);
+    check_eq("IRQ_STATUS after an idle abort", value, hv("GA_IRQ_ABORT_MASK"));
+    check_eq("GA_IRQ_ABORT against its mask", 32'd1 << hv("GA_IRQ_ABORT"), hv("GA_IRQ_ABORT_MASK"));
+    reg_write(GA_REG_IRQ_STATUS, hv("GA_IRQ_ALL_MASK"));
+
+    // STATUS fields: a capture waiting, three queued, an abort
+    push(sat_search(1, 1, 1'b1), EXPECT_ABORTED);
+    for (int i = 0; i < 3; i++) push(quick_job(60 + i, 1, 1, 1'b0), EXPECT_ABORTED);
+    idle(50);
+    reg_read(GA_REG_STATUS, status);
+    check_eq("STATUS with a capture waiting and three queued", status, hv("GA_STATUS_BUSY_MASK"
+             ) | (32'd3 << hv("GA_STATUS_QUEUED_SHIFT")));
+    reg_write(GA_REG_CTRL, 32'd1);
+    reg_read(GA_REG_STATUS, status);
+    check_eq("STATUS.ABORT_BUSY just after the abort", status & hv("GA_STATUS_ABORT_BUSY_MASK"), hv(
+             "GA_STATUS_ABORT_BUSY_MASK"));
+    idle(GA_ABORT_BOUND);
+    reg_read(GA_REG_STATUS, status);
+    check_eq("STATUS after the abort", status, 32'd4 << hv("GA_STATUS_RESULTS_SHIFT"));
+    reg_read(GA_REG_IRQ_STATUS, value);
+    check_eq("IRQ_STATUS after the abort", value, hv("GA_IRQ_RESULT_MASK") | hv("GA_IRQ_ABORT_MASK"
+             ));
+    check_eq("GA_IRQ_RESULT against its mask", 32'd1 << hv("GA_IRQ_RESULT"), hv("GA_IRQ_RESULT_MASK"
+             ));
+    reg_read(GA_REG_RES_INFO, value);
+    check_eq("RES_INFO.STATUS of an aborted job", field_get(value, "GA_RES_INFO_STATUS"), hv(
+             "GA_ST_ABORTED"));
+    check_eq("RES_INFO.PRN of an aborted job", field_get(value, "GA_RES_INFO_PRN"), sat.prn);
+    drain(4, 1000);
+
+    // a reuse job with no capture
+    push(quick_job(70, 1, 1, 1'b0), EXPECT_MODEL);
+    idle(50);
+    reg_read(GA_REG_RES_INFO, value);
+    check_eq("RES_INFO.STATUS with no capture", field_get(value, "GA_RES_INFO_STATUS"), hv(
+             "GA_ST_NO_CAPTURE"));
+    check_eq("RES_INFO.PRN with no capture", field_get(value, "GA_RES_INFO_PRN"), 70);
+    drain(1, 1000);
+
+    // a search of a 3 ms capture, fields decoded through the header
+    fe_program(if_step(2.5e5), 32'd0, GA_DEC_STEP_RST, {22'd0, GA_QTHR_RST});
+    fe_mode = FE_EVERY;
+    push(sat_search(1, 3, 1'b1), EXPECT_MODEL);
+    job = sat_search(2, 2, 1'b0);
+    push(job, EXPECT_MODEL);
+    drain(1, 200_000);
+    results_reach(1, 200_000);
+    reg_read(GA_REG_STATUS, status);
+    check_eq("STATUS with a 3 ms capture and one result", status, hv("GA_STATUS_CAP_VALID_MASK"
+             ) | (32'd3 << hv("GA_STATUS_CAP_LEN_SHIFT")) | (32'd1 << hv("GA_STATUS_RESULTS_SHIFT"
+             )));
+    result_read(res);
+    outcome_check(res);
+    result_pop();
+    ga_mdl_result(m_detect, m_bin, m_phase, m_peak1, m_peak2, m_exp);
+    check_eq("RES_INFO.STATUS through the header", field_get(res.info, "GA_RES_INFO_STATUS"), hv(
+             "GA_ST_OK"));
+    check_eq("RES_INFO.DETECT through the header", field_get(res.info, "GA_RES_INFO_DETECT"),
+             m_detect);
+    check_eq("RES_INFO.PRN through the header", field_get(res.info, "GA_RES_INFO_PRN"), job.prn);
+    check_eq("RES_INFO.BIN through the header", field_get(res.info, "GA_RES_INFO_BIN"), m_bin);
+    check_eq("RES_INFO.EXP through the header", field_get(res.info, "GA_RES_INFO_EXP"), m_exp);
+    check_eq("RES_PHASE through the header", res.phase & hv("GA_RES_PHASE_MASK"), m_phase);
+    check_eq("RES_PEAK1 through the header", res.peak1 & hv("GA_RES_PEAK1_MASK"), m_peak1);
+    check_eq("RES_PEAK2 through the header", res.peak2 & hv("GA_RES_PEAK2_MASK"), m_peak2);
+    check_eq("RES_TAG through the header", {
+             16'(res.tag_hi & hv("GA_RES_TAG_HI_MASK")), res.tag_lo & hv("GA_RES_TAG_LO_MASK")},
+             sb_cap_tag);
+    check_eq("RES_INFO bits outside the header fields", res.info & ~(hv("GA_RES_INFO_STATUS_MASK"
+             ) | hv("GA_RES_INFO_DETECT_MASK") | hv("GA_RES_INFO_PRN_MASK") | hv(
+             "GA_RES_INFO_BIN_MASK") | hv("GA_RES_INFO_EXP_MASK")), 0);
+    reg_read(GA_REG_STATUS, status);
+    check_eq("STATUS after the last pop", status, hv("GA_STATUS_CAP_VALID_MASK") | (32'd3 << hv(
+             "GA_STATUS_CAP_LEN_SHIFT")));
+    check_eq("GA_QUEUE_DEPTH fits STATUS.QUEUED", (hv("GA_QUEUE_DEPTH") << hv(
+             "GA_STATUS_QUEUED_SHIFT")) & ~hv("GA_STATUS_QUEUED_MASK"), 0);
+    check_eq("GA_RESULT_DEPTH fits STATUS.RESULTS", (hv("GA_RESULT_DEPTH") << hv(
+             "GA_STATUS_RESULTS_SHIFT")) & ~hv("GA_STATUS_RESULTS_MASK"), 0);
+    scoreboard_empty("at the end");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
   virtual task run(string name);
-    super.run(name);
+    case (name)
+      "top_abort": test_abort();
+      "top_abort_push": test_abort_push();
+      "top_queue": test_queue();
+      "top_apb_random": test_apb_random();
+      "top_reset": test_reset();
+      "top_regs_header": test_regs_header();
+      default: super.run(name);
+    endcase
   endtask
 
 endclass
