@@ -1,0 +1,407 @@
+.. ============================================================================
+.. test_plan.rst : tests, cover points and coverage of ga_acq
+.. ============================================================================
+
+=======================
+Geirrod-ACQ test plan
+=======================
+
+1 Verification environment
+==========================
+
+1.1 Top-level testbench
+-----------------------
+
+ga_acq is verified in simulation with Verilator 5.052. The top-level
+testbench (``dv/tb/tb_ga_acq.sv``) drives the sample port from the signal
+generator of the C reference model (``dv/model``) and the APB3 port from a
+requester of its own. Every result read from the block is compared with
+the model's result for the same job and the same captured samples, which
+the model takes over DPI. Tests are class methods in ``tb_tests.svh``,
+``tb_tests_search.svh`` and ``tb_tests_control.svh``.
+
+The checkers below run in every top-level test.
+
+======================  ====================================================
+checker                 contents
+======================  ====================================================
+``tb_port_sva.sv``      APB3 requester and completer rules, wait-state bound
+                        of ``RES_*`` reads, port state in reset, sample
+                        counter steps
+``dv/sva/*_sva.sv``     interface and internal rules of each unit, bound
+                        into the unit
+scoreboard              every result field against the model and the job,
+                        result order, STATUS and IRQ_STATUS where a test
+                        reads them
+watchdog                a cycle limit per test, which fails a hung test
+======================  ====================================================
+
+A test passes when its binary exits cleanly, prints its ``TB PASS`` line
+and has made at least one check. ``tb_ga_acq4.sv`` places four instances
+of ga_acq on one sample bus and shares the tests of
+``tb_tests_search.svh``.
+
+1.2 Transform testbench
+-----------------------
+
+``dv/fft/tb_ga_fft.sv`` drives ga_fft alone. It supplies the replay and code
+streams, models the code RAM, and compares the banks and the output stream
+with the model after every program, together with the pass order, the
+handshakes and the cycle budgets.
+
+1.3 Reference model
+-------------------
+
+The model is checked on its own by a C self-test and by a NumPy
+cross-check of its transform, correlation, front end and job results.
+
+2 Running the tests
+===================
+
+Each test is registered in ``TESTS`` by a fragment ``dv/*/*.mk`` and has a
+target ``test-<name>`` with a fixed test seed and simulator seed, set in
+that fragment. The make targets are listed below.
+
+=====================  =====================================================
+target                 action
+=====================  =====================================================
+``make test``          every test in ``TESTS`` through ``dv/run_tests``,
+                       tests in ``TESTS_XFAIL`` reported as XFAIL or XPASS
+``make test-<name>``   one test
+``make test-long``     the tests in ``TESTS_LONG``, outside the per-landing
+                       checks
+``make coverage``      the top-level tests on a coverage build, section 5
+``make formal``        SymbiYosys proof of FFT bank exclusivity, not in
+                       ``TESTS``
+``make mutants``       deliberate test bugs applied to copies of the tree,
+                       each run against its test, not in ``TESTS``
+=====================  =====================================================
+
+3 Tests
+=======
+
+3.1 Reference model
+-------------------
+
+The model tests are listed below.
+
+====================  ========================================================
+test                  checks
+====================  ========================================================
+model_selftest        tables, Gold codes, transform round trip, code
+                      program, noiseless correlation, front end,
+                      accumulation and the generator end to end
+model_fft_bound       transform round trip with the error held to its
+                      bound
+model_numpy           codes, correlation, front end, transform and whole
+                      jobs against NumPy
+====================  ========================================================
+
+3.2 Transform engine
+--------------------
+
+The ga_fft tests are listed below.
+
+====================  ========================================================
+test                  checks
+====================  ========================================================
+fft_corr              correlation programs on random, constant, impulse,
+                      alternating, small and replayed inputs, with late and
+                      toggling grants
+fft_code              code programs of PRN 1, 2, 17, 31 and 32 and
+                      correlations against the stored code spectrum
+fft_inverse           inverse transform of extreme and random inputs
+fft_cycles            cycle budgets of the code and correlation programs
+fft_abort             abort at the start, in passes 0, 6, 10, 19 and 20 and
+                      while waiting for the grant, each followed by a
+                      correct program
+====================  ========================================================
+
+3.3 Registers, queues and interrupts
+------------------------------------
+
+These top-level tests are listed below.
+
+====================  ========================================================
+test                  checks
+====================  ========================================================
+top_regs              reset values, read-write masks, unmapped, unaligned and
+                      read-only accesses, result reads with an empty FIFO,
+                      every refused push, interrupt enables and clears,
+                      credit and queue limits, access on the first cycle
+                      out of reset, reset during an access
+top_regs_header       every constant of ``sw/include/ga_acq_regs.h`` against
+                      ``ga_defs.vh`` and the tables of interface.rst, then
+                      reset values, fields, interrupt causes, STATUS fields
+                      and a search decoded through the header
+top_queue             eight jobs queued behind a waiting capture, credit
+                      refusal with results left unread, back-to-back pushes
+                      and pops, result order, head reads while results are
+                      written, RESULT cleared around the result write
+top_meetings          result write against RES_INFO reads and against
+                      RES_POP, pushes against the engine taking a job,
+                      credit of exactly 16
+top_apb_random        600,000 cycles of random pushes, pops, reads, writes,
+                      clears, unmapped accesses and aborts against a
+                      shadow of every register and count
+====================  ========================================================
+
+3.4 Abort and reset
+-------------------
+
+These top-level tests are listed below.
+
+====================  ========================================================
+test                  checks
+====================  ========================================================
+top_abort             abort when idle, during a capture, in the code
+                      program, in a correlation, in a scan and with a result
+                      on offer, each with queued jobs, the ABORTED results,
+                      the abort bound and a clean job afterwards
+top_abort_push        pushes and a second abort during an abort, judged
+                      cycle by cycle
+top_reset             reset at random points inside a cycle, during a
+                      capture, a transform, an abort and with queued jobs
+                      and irq high, then a restart
+top_reset_midjob      reset during a capture and during a search, then jobs
+                      that must see no capture and compute from fresh data
+====================  ========================================================
+
+3.5 Acquisition
+---------------
+
+These top-level tests are listed below. Each compares every result with
+the model, and tests with a known satellite also check the bin and code
+phase against the truth of the signal.
+
+====================  ========================================================
+test                  checks
+====================  ========================================================
+top_single_bin        one bin, 1 ms, latency, repeated head reads, pop and
+                      RESULT clear
+top_no_capture        a NO_CAPTURE job, reuse of a capture with 1 to 3 bins,
+                      and DETECT on both sides of the threshold boundary
+top_two_prn           two satellites, 2 ms and 8 ms captures, each searched
+                      for both
+top_sample_rates      one sample per cycle, random gaps, FE_OFFSET, front end
+                      writes during a capture, longest decimation window,
+                      both ends of the requantizer threshold
+top_full_grid         41 bins of 8 ms with a satellite, then noise alone
+                      with bins wrapping through 2^31
+top_bins_1ms          bin counts at both ends of the range, even and odd,
+                      at 1 ms
+top_bins_8ms          as top_bins_1ms at 8 ms
+top_corner_signal     code phase at both ends, navigation bit flip in 8 ms,
+                      Doppler between bins, the circular exclusion at the
+                      wrap
+top_corner_levels     all-zero input, saturated noise and signal, the
+                      longest decimation window, a zero code spectrum
+top_acc_words         accumulator RAM and exponent against the model after
+                      every P20 pass
+top_sweep4_ci         eight jobs of 41 bins at 1 ms on one instance, the
+                      cycles per cell from a cold start
+top_four_same         four instances running the same jobs on one capture,
+                      results identical (``tb_ga_acq4``)
+====================  ========================================================
+
+``top_sweep4`` runs the sweep on four instances and is kept in
+``TESTS_LONG``, which ``make test-long`` runs.
+
+4 Cover points
+==============
+
+The cover points are ``cover property`` statements of one boolean
+expression each in ``dv/coverage/cover_points.sv``, bound into ga_acq.
+They use the top-level ports and the unit ports of ga_acq only. The staged
+BINS and LEN, the queued job count, the running job and the result count
+are rebuilt inside the checker from APB accesses and unit handshakes, and
+an assertion holds the counts against every STATUS read. A point counts
+once per cycle its expression is true.
+
+The cover points and the tests that hit them are listed below, as
+measured by ``make coverage``.
+
+==========================  =============================  =====================
+cover point                 condition                      tests
+==========================  =============================  =====================
+c_abort_capture             abort during a capture         top_abort,
+                                                           top_regs_header
+c_abort_code                abort during the code program  top_abort,
+                                                           top_abort_push,
+                                                           top_apb_random,
+                                                           top_reset
+c_abort_corr                abort during a correlation     top_abort,
+                                                           top_apb_random
+c_abort_scan                abort during a scan            top_abort
+c_abort_idle                abort with no job and an       top_abort, top_regs,
+                            empty queue                    top_apb_random,
+                                                           top_regs_header
+c_abort_flush               queued job taken as ABORTED    5 tests
+c_abort_meets_take          CTRL abort write on the cycle  top_abort,
+                            a job is taken                 top_apb_random
+c_abort_blocks_take         abort on a cycle a job would   top_abort
+                            be taken
+c_abort_meets_result        abort with an OK result on     top_abort
+                            offer
+c_abort_in_abort            CTRL abort write during an     top_abort_push
+                            abort
+c_refuse_bins               push refused, BINS 0 or above  top_regs,
+                            41                             top_apb_random,
+                                                           top_regs_header
+c_refuse_len                push refused, LEN 0 or above   top_regs,
+                            8                              top_apb_random,
+                                                           top_regs_header
+c_refuse_queue              push refused, queue full       top_regs, top_queue,
+                                                           top_apb_random
+c_refuse_credit             push refused, credit used up   4 tests
+c_refuse_abort              push refused during an abort   top_abort_push,
+                                                           top_apb_random
+c_queue_full                8 jobs queued                  4 tests
+c_credit_full               16 credits in use              4 tests
+c_res_read_meets_write      RES_* read in its access       9 tests
+                            phase during a result write
+c_pop_meets_write           accepted RES_POP on the cycle  top_meetings,
+                            a result is written            top_queue
+c_push_meets_take           accepted push on the cycle a   top_meetings,
+                            job is taken                   top_queue
+c_irq_clear_meets_result    RESULT clear on the cycle a    top_no_capture,
+                            result is written              top_queue,
+                                                           top_apb_random
+c_fe_write_in_capture       front end register write       top_sample_rates
+                            during a capture
+c_reuse_capture             job taken that reuses a valid  15 tests
+                            capture
+c_no_capture                NO_CAPTURE result written      10 tests
+c_aborted                   ABORTED result written         5 tests
+c_detect                    OK result with DETECT          15 tests
+c_no_detect                 OK result without DETECT       9 tests
+c_bins_1                    searched job with BINS 1       14 tests
+c_bins_41                   searched job with BINS 41      top_full_grid,
+                                                           top_bins_1ms,
+                                                           top_bins_8ms,
+                                                           top_corner_signal,
+                                                           top_sweep4_ci
+c_len_1                     searched job with LEN 1        15 tests
+c_len_8                     searched job with LEN 8        top_two_prn,
+                                                           top_full_grid,
+                                                           top_bins_8ms,
+                                                           top_corner_signal,
+                                                           top_corner_levels
+==========================  =============================  =====================
+
+A searched job is one taken outside an abort with CAPTURE set or with a
+valid capture of at least LEN ms. ``make coverage`` prints the hit count of
+every point and the tests behind it.
+
+5 Code coverage
+===============
+
+5.1 Measurement
+---------------
+
+``make coverage`` builds the top-level testbench a second time into
+``build/coverage/`` with the same sources and flags as ``dv/tb/tb.mk``, with
+``cover_points.sv`` added and ``--coverage-line --coverage-user``. It then
+runs every registered test whose target depends on the testbench binary.
+Each test runs through its own make target, with its seeds and pass check,
+and ``dv/coverage/cov_launch`` stands in for the binary to give each test
+its own data file. The data files are merged with ``verilator_coverage``
+and totalled by ``dv/coverage/cov_report``. Only files under ``rtl/`` are
+counted. The report is written to ``build/coverage/report.txt``, the
+uncovered points to ``build/coverage/uncovered.txt`` and the annotated
+sources to ``build/coverage/annotate/``. The target takes about 3 minutes
+on 8 cores from a clean tree, most of it in top_full_grid.
+
+Verilator places two kinds of points, which are reported as line and branch
+figures.
+
+==========  ================================================================
+kind        points
+==========  ================================================================
+line        the entry of each always or initial block, each case item
+            including default, and each arm of an if-else-if chain
+branch      taken and not taken of each if statement outside an
+            if-else-if chain, the not-taken side counting also with no
+            else, and both outcomes of each ``?:`` operator, procedural or
+            continuous
+==========  ================================================================
+
+Continuous assignments without ``?:`` and wires carry no point, so
+``ga_acq.v`` has none. Points of every instance of a module are merged by
+source position, and a point is hit when any instance hits it. Toggle,
+expression and FSM coverage are not measured. The generated twiddle and
+wipe-off tables hold 389 of the 624 counted line points, nearly one per
+table entry.
+
+The target fails when the line or the branch total is below 90 %, when a
+cover point has no hit, when a test fails on the coverage build, or when
+any input is missing or cannot be parsed. A test in ``TESTS_XFAIL`` that
+fails is reported and its data is left out.
+
+5.2 Exclusions
+--------------
+
+Exclusions are listed in ``dv/coverage/exclusions.txt`` by file and line, or
+by file, line and column for one point, each with its reason. They are
+points that cannot be reached by design. An entry that matches no point
+fails the target, and the report prints the source line of each entry, so
+an entry left behind by an RTL change is seen. The exclusions are listed
+below.
+
+=================================  ==========================================
+point                              reason
+=================================  ==========================================
+``ga_acq.v``                       instances and wires only, no point
+``ga_fft.v`` default arm           ``ctl_state`` is only loaded with its five
+                                   ST_* codes
+``ga_fft_twiddle.v`` default arm   the octant fold of ga_fft_tw limits
+                                   ``tw_idx`` to 0 to 256
+``ga_peak.v`` default arm          ``peak_state`` is only loaded with its six
+                                   ST_* codes
+``ga_seq.v`` default arm           ``seq_state`` is only loaded with its
+                                   seven ST_* codes
+``ga_seq.v`` implicit else         abort arm for ST_FLUSH, which is held
+                                   only with ``seq_aborting_q`` set, and
+                                   that blocks ``seq_abort_new``
+=================================  ==========================================
+
+5.3 Figures
+-----------
+
+The figures per unit are given below, as measured by ``make coverage``
+on the 20 top-level tests of section 3 that run on ``tb_ga_acq``.
+
+============  ====================  ====================
+unit          line                  branch
+============  ====================  ====================
+capture       100.0 % (155/155)     100.0 % (34/34)
+code          100.0 % (9/9)         100.0 % (14/14)
+corr_acc      100.0 % (20/20)       100.0 % (38/38)
+fe            100.0 % (24/24)       100.0 % (38/38)
+fft           100.0 % (336/336)     100.0 % (118/118)
+lib           100.0 % (2/2)         100.0 % (6/6)
+peak          100.0 % (20/20)       100.0 % (48/48)
+seq           100.0 % (58/58)       100.0 % (125/125)
+total         100.0 % (624/624)     100.0 % (421/421)
+============  ====================  ====================
+
+Without the exclusions the totals are 99.4 % (624/628) and 99.8 %
+(421/422). Every cover point is hit.
+
+6 Not yet covered
+=================
+
+The items below are outside the measurement or thinly covered.
+
+* top_four_same and top_sweep4 run on ``tb_ga_acq4`` and are not part of the
+  coverage run. The FFT testbench and the model tests are not part of it
+  either. ga_fft reaches every reachable point from the top level, so the
+  FFT testbench would not raise its figure.
+* c_abort_in_abort is hit on one cycle of top_abort_push, c_abort_scan
+  and c_abort_meets_result on two cycles of top_abort, and
+  c_fe_write_in_capture on two cycles of top_sample_rates. Each rests on
+  one test, so a change to that test can lose it.
+* No cover point records a reset during a job. top_reset and
+  top_reset_midjob apply one, which the tests check but no point counts.
+* Line and branch coverage say that code ran, not that its result was
+  checked. The result check rests on the scoreboard and the assertions.
