@@ -70,3 +70,9 @@ MUTANT_JOBS  ?= 4
 .PHONY: mutants
 mutants:
 	dv/mutants/run_mutants "$(MUTANT_UNITS)" $(MUTANT_JOBS)
+
+# -----------------------------------------------------------------------------
+# Per-landing checks
+# -----------------------------------------------------------------------------
+.PHONY: ci
+ci: lint elab test coverage formal mutants

@@ -223,9 +223,11 @@ module tb_ga_acq;
   `include "tb_tests.svh"
   `include "tb_tests_search.svh"
   `include "tb_tests_control.svh"
+  `include "tb_tests_agree.svh"
+  `include "tb_tests_loss.svh"
 
   initial begin
-    tb_tests_control env;
+    tb_tests_loss env;
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_single_bin";
     if (!$value$plusargs("seed=%d", test_seed)) test_seed = 1;
     rng = new(test_seed);
