@@ -25,10 +25,21 @@ class tb_tests_search extends tb_tests;
   localparam integer ACC_PER_ROW    = 4;
   localparam integer ACC_BINS       = 3;
   localparam integer ACC_LEN        = 4;
+  localparam integer TIE_BINS_MAX   = 5;
+  localparam integer TIE_WORDS      = ACC_ROWS * ACC_PER_ROW;
+  localparam integer TIE_EXCL       = 2;
+  localparam integer TIE_PEAK       = 'h3000;
+  localparam integer TIE_WORD_MAX   = (1 << 18) - 1;
+  localparam integer TIE_CAP_LEN    = 2;
+  localparam integer TRUTH_AWAY     = -20;
+  localparam integer TIE_SETUP      = 400_000;
+  localparam integer TIE_JOB_SETUP  = 20_000;
+  localparam integer TIE_JOB_LIMIT  = 300_000;
   localparam real    IF_HZ          = 2.5e5;
   localparam real    CN0_SEARCH     = 48.0;
   localparam real    SATURATE_SIGMA = 1.0e12;
   localparam real    SATURATE_CN0   = 250.0;
+  localparam real    TIE_CN0        = 55.0;
   localparam logic [31:0] DEC_LONGEST = 32'h0AAA_AAAB;
   // verilog_format: on
 
@@ -702,6 +713,585 @@ class tb_tests_search extends tb_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // top_peak_ties
+  // ---------------------------------------------------------------------------
+  // Every bin of a job is rewritten through the accumulator RAM at the
+  // acc_p20_done pulse of its last millisecond, which comes after its last
+  // write and before its scan reads. The expected result is a rescan of the
+  // written words, so neither the capture nor the model sets it.
+  typedef enum int {
+    TIE_BASE,
+    TIE_EQUAL,
+    TIE_ABOVE,
+    TIE_BELOW,
+    TIE_ZERO
+  } tie_relation_e;
+
+  typedef enum int {
+    SHAPE_SINGLE,
+    SHAPE_PAIR,
+    SHAPE_ROWS,
+    SHAPE_WRAP,
+    SHAPE_FLAT
+  } tie_shape_e;
+
+  typedef enum int {
+    SECOND_SPREAD,
+    SECOND_EDGE,
+    SECOND_OVER
+  } tie_second_e;
+
+  // first and other are word indices, or any word of the row for SHAPE_ROWS
+  typedef struct {
+    tie_relation_e relation;
+    int            value;
+    tie_shape_e    shape;
+    int            first;
+    int            other;
+    bit            fill;
+    tie_second_e   second;
+  } tie_bin_t;
+
+  typedef struct {
+    int       bin_count;
+    int       len;
+    int       thresh;
+    int       truth_bin;
+    tie_bin_t bin[TIE_BINS_MAX];
+  } tie_job_t;
+
+  typedef enum int {
+    CORNER_TIE_SAME,
+    CORNER_TIE_HIGHER,
+    CORNER_TIE_LOWER,
+    CORNER_ABOVE_SAME,
+    CORNER_ABOVE_OTHER,
+    CORNER_COUNT
+  } tie_corner_e;
+
+  // verilog_format: off
+  tie_job_t tie_jobs   [$];
+  string    tie_names  [$];
+  sat_t     tie_sat;
+  int       tie_words  [TIE_BINS_MAX][ACC_ROWS*ACC_PER_ROW];
+  int       tie_exp    [TIE_BINS_MAX];
+  int       tie_corners[CORNER_COUNT];
+  int       tie_held_peak;
+  int       tie_held_exp;
+  // verilog_format: on
+
+  function tie_bin_t tie_bin(tie_relation_e relation, tie_shape_e shape, int first = 0,
+                             int other = 0, bit fill = 1'b0, tie_second_e second = SECOND_SPREAD,
+                             int value = TIE_PEAK);
+    tie_bin_t bin;
+    bin.relation = relation;
+    bin.value = value;
+    bin.shape = shape;
+    bin.first = first;
+    bin.other = other;
+    bin.fill = fill;
+    bin.second = second;
+    return bin;
+  endfunction
+
+  function void tie_add(string what, int len, int thresh, int truth_bin, tie_bin_t list[$]);
+    tie_job_t job;
+    job.bin_count = list.size();
+    job.len = len;
+    job.thresh = thresh;
+    job.truth_bin = truth_bin;
+    foreach (list[i]) job.bin[i] = list[i];
+    tie_jobs.push_back(job);
+    tie_names.push_back(what);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference rules
+  // ---------------------------------------------------------------------------
+  function int tie_distance(int a, int b);
+    int d = a > b ? a - b : b - a;
+    return d > TIE_WORDS / 2 ? TIE_WORDS - d : d;
+  endfunction
+
+  // Sign of pa * 2^ea - pb * 2^eb. A shift past 20 bits is clamped, which
+  // keeps the order because a word is below 2^18.
+  function int tie_aligned_cmp(int pa, int ea, int pb, int eb);
+    longint a = pa;
+    longint b = pb;
+    int shift = ea - eb;
+    if (shift > 20) shift = 20;
+    if (shift < -20) shift = -20;
+    if (shift > 0) a = a << shift;
+    else b = b << -shift;
+    return a > b ? 1 : a < b ? -1 : 0;
+  endfunction
+
+  function void tie_scan(int bin, output int phase1, output int peak1, output int peak2);
+    phase1 = 0;
+    peak1  = -1;
+    peak2  = -1;
+    for (int n = 0; n < TIE_WORDS; n++) begin
+      if (tie_words[bin][n] > peak1) begin
+        peak1  = tie_words[bin][n];
+        phase1 = n;
+      end
+    end
+    for (int n = 0; n < TIE_WORDS; n++) begin
+      if (tie_distance(n, phase1) > TIE_EXCL && tie_words[bin][n] > peak2)
+        peak2 = tie_words[bin][n];
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Crafted bins
+  // ---------------------------------------------------------------------------
+  // Largest peak at this exponent not above the held best once aligned
+  function longint tie_floor(int exponent, output bit exact);
+    int shift = exponent - tie_held_exp;
+    exact = 1'b1;
+    if (shift >= 0) begin
+      if (shift >= 32) shift = 32;
+      exact = (longint'(tie_held_peak) >> shift) << shift == longint'(tie_held_peak);
+      return longint'(tie_held_peak) >> shift;
+    end
+    if (shift < -24) shift = -24;
+    return longint'(tie_held_peak) << -shift;
+  endfunction
+
+  function int tie_target(tie_bin_t bin, int index, int exponent, string what);
+    bit     exact;
+    longint level;
+    if (bin.relation == TIE_ZERO) return 0;
+    if (index == 0 || bin.relation == TIE_BASE) return bin.value;
+    level = tie_floor(exponent, exact);
+    case (bin.relation)
+      TIE_EQUAL: begin
+        check(exact && level > 0 && level <= TIE_WORD_MAX, $sformatf(
+              "%s bin %0d: no tie with %0d at exponent %0d from exponent %0d",
+              what,
+              index,
+              tie_held_peak,
+              tie_held_exp,
+              exponent
+              ));
+        return level > TIE_WORD_MAX ? TIE_WORD_MAX : int'(level);
+      end
+      TIE_ABOVE: begin
+        check(level < TIE_WORD_MAX, $sformatf(
+              "%s bin %0d: no peak one above %0d at exponent %0d from exponent %0d",
+              what,
+              index,
+              tie_held_peak,
+              tie_held_exp,
+              exponent
+              ));
+        return level >= TIE_WORD_MAX ? TIE_WORD_MAX : int'(level) + 1;
+      end
+      default: return level / 2 > TIE_WORD_MAX / 2 ? TIE_WORD_MAX / 2 : int'(level / 2);
+    endcase
+  endfunction
+
+  function bit tie_clear_of(int index, int places[$], int near[$]);
+    foreach (places[i]) if (tie_distance(index, places[i]) <= TIE_EXCL) return 1'b0;
+    foreach (near[i]) if (tie_distance(index, near[i]) <= TIE_EXCL) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function bit tie_member(int index, int places[$]);
+    foreach (places[i]) if (places[i] == index) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void tie_fill(int bin, tie_bin_t spec, int peak, int thresh);
+    int places[$];
+    int near[$];
+    int second;
+    int where;
+    int row;
+
+    // peaks and near peaks
+    case (spec.shape)
+      SHAPE_SINGLE: places = '{spec.first};
+      SHAPE_PAIR:   places = '{spec.first, spec.other};
+      SHAPE_ROWS: begin
+        row = spec.first / ACC_PER_ROW * ACC_PER_ROW;
+        for (int i = 0; i < ACC_PER_ROW; i++) places.push_back(row + i);
+        row = spec.other / ACC_PER_ROW * ACC_PER_ROW;
+        for (int i = 0; i < ACC_PER_ROW; i++) places.push_back(row + i);
+      end
+      SHAPE_WRAP: begin
+        places = '{0, TIE_WORDS - 1};
+        near   = '{1, 2, TIE_WORDS - 2};
+      end
+      default: begin
+        for (int n = 0; n < TIE_WORDS; n++) tie_words[bin][n] = peak;
+        return;
+      end
+    endcase
+    if (spec.fill) begin
+      foreach (places[p]) begin
+        row = places[p] / ACC_PER_ROW * ACC_PER_ROW;
+        for (int i = 0; i < ACC_PER_ROW; i++) begin
+          if (!tie_member(row + i, places) && !tie_member(row + i, near)) near.push_back(row + i);
+        end
+      end
+    end
+
+    // second peak clear of both
+    case (spec.second)
+      SECOND_EDGE: second = 16 * peak / thresh;
+      SECOND_OVER: second = 16 * peak / thresh + 1;
+      default: second = spec.shape == SHAPE_WRAP ? peak - 2 : rng.range(peak / 4, peak / 2);
+    endcase
+    where = rng.range(0, TIE_WORDS - 1);
+    while (!tie_clear_of(where, places, near)) where = rng.range(0, TIE_WORDS - 1);
+
+    for (int n = 0; n < TIE_WORDS; n++) begin
+      tie_words[bin][n] = second > 0 ? rng.range(0, second - 1) : 0;
+    end
+    tie_words[bin][where] = second;
+    foreach (near[i]) tie_words[bin][near[i]] = peak - 1;
+    foreach (places[i]) tie_words[bin][places[i]] = peak;
+  endfunction
+
+  // Lowest index holding the peak, as the shape was drawn
+  function int tie_intended(tie_bin_t spec, int peak);
+    int low = spec.first < spec.other ? spec.first : spec.other;
+    if (peak == 0) return 0;
+    case (spec.shape)
+      SHAPE_SINGLE: return spec.first;
+      SHAPE_PAIR:   return low;
+      SHAPE_ROWS:   return low / ACC_PER_ROW * ACC_PER_ROW;
+      default:      return 0;
+    endcase
+  endfunction
+
+  // Writes all rows in zero time and reads them back.
+  function void tie_write(int bin, string what);
+    logic [GA_ACC_ROW_W-1:0] row;
+    int bad = 0;
+    for (int r = 0; r < ACC_ROWS; r++) begin
+      for (int i = 0; i < ACC_PER_ROW; i++) begin
+        row[GA_ACC_W*i+:GA_ACC_W] = GA_ACC_W'(tie_words[bin][ACC_PER_ROW*r+i]);
+      end
+      `TB_DUT.u_corr_acc.u_ram.ram_mem[r] = row;
+    end
+    for (int r = 0; r < ACC_ROWS; r++) begin
+      row = `TB_DUT.u_corr_acc.u_ram.ram_mem[r];
+      for (int i = 0; i < ACC_PER_ROW; i++) begin
+        if (int'(row[GA_ACC_W*i+:GA_ACC_W]) != tie_words[bin][ACC_PER_ROW*r+i]) bad++;
+      end
+    end
+    check(bad == 0, $sformatf("%s bin %0d: %0d words differ on read-back", what, bin, bad));
+  endfunction
+
+  function void tie_craft(tie_job_t job, int bin, string what);
+    tie_bin_t spec = job.bin[bin];
+    int exponent = int'(`TB_DUT.u_corr_acc.acc_exp);
+    int peak = tie_target(spec, bin, exponent, what);
+    int phase1, peak1, peak2;
+
+    tie_exp[bin] = exponent;
+    tie_fill(bin, spec, peak, job.thresh);
+    tie_write(bin, what);
+
+    // the words hold the shape asked for
+    tie_scan(bin, phase1, peak1, peak2);
+    check_eq($sformatf("%s bin %0d crafted peak", what, bin), peak1, peak);
+    check_eq($sformatf("%s bin %0d crafted phase", what, bin), phase1, tie_intended(spec, peak));
+    note($sformatf(
+         "%s bin %0d  exp %0d  phase %0d  peak1 %0d  peak2 %0d",
+         what,
+         bin,
+         exponent,
+         phase1,
+         peak1,
+         peak2
+         ));
+
+    if (bin == 0 || tie_aligned_cmp(peak, exponent, tie_held_peak, tie_held_exp) > 0) begin
+      tie_held_peak = peak;
+      tie_held_exp  = exponent;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Expected result
+  // ---------------------------------------------------------------------------
+  function void tie_corner_count(tie_job_t job, int best, int peak1[TIE_BINS_MAX]);
+    int held = 0;
+
+    // later bins tied with the best
+    for (int b = best + 1; b < job.bin_count; b++) begin
+      if (tie_aligned_cmp(peak1[b], tie_exp[b], peak1[best], tie_exp[best]) != 0) continue;
+      if (peak1[b] == 0) continue;
+      if (tie_exp[b] == tie_exp[best]) tie_corners[CORNER_TIE_SAME]++;
+      else if (tie_exp[b] > tie_exp[best]) tie_corners[CORNER_TIE_HIGHER]++;
+      else tie_corners[CORNER_TIE_LOWER]++;
+    end
+
+    // best by the smallest margin over the bins before it
+    if (best == 0) return;
+    for (int b = 1; b < best; b++) begin
+      if (tie_aligned_cmp(peak1[b], tie_exp[b], peak1[held], tie_exp[held]) > 0) held = b;
+    end
+    if (tie_aligned_cmp(peak1[best] - 1, tie_exp[best], peak1[held], tie_exp[held]) > 0) return;
+    if (tie_exp[best] == tie_exp[held]) tie_corners[CORNER_ABOVE_SAME]++;
+    else tie_corners[CORNER_ABOVE_OTHER]++;
+  endfunction
+
+  function void tie_result_check(tie_job_t job, string what, res_t res);
+    int phase1[TIE_BINS_MAX];
+    int peak1[TIE_BINS_MAX];
+    int peak2[TIE_BINS_MAX];
+    int best = 0;
+    bit detect;
+    longint tag = {res.tag_hi[15:0], res.tag_lo};
+
+    for (int b = 0; b < job.bin_count; b++) begin
+      tie_scan(b, phase1[b], peak1[b], peak2[b]);
+      if (b > 0 && tie_aligned_cmp(peak1[b], tie_exp[b], peak1[best], tie_exp[best]) > 0) best = b;
+    end
+    detect = peak1[best] != 0 &&
+        16 * longint'(peak1[best]) >= longint'(job.thresh) * longint'(peak2[best]);
+    tie_corner_count(job, best, peak1);
+
+    $display("RESULT %s  detect %0d  bin %0d  phase %0d  peak1 %0d  peak2 %0d  exp %0d", what,
+             res.info[2], res.info[21:16], res.phase[10:0], res.peak1[17:0], res.peak2[17:0],
+             res.info[30:24]);
+    $display("EXPECT %s  detect %0d  bin %0d  phase %0d  peak1 %0d  peak2 %0d  exp %0d", what,
+             detect, best, phase1[best], peak1[best], peak2[best], tie_exp[best]);
+    check_eq({what, " status"}, res.info[1:0], GA_ST_OK);
+    check_eq({what, " PRN"}, res.info[15:8], tie_sat.prn);
+    check_eq({what, " BIN"}, res.info[21:16], best);
+    check_eq({what, " PHASE"}, res.phase, phase1[best]);
+    check_eq({what, " PEAK1"}, res.peak1, peak1[best]);
+    check_eq({what, " PEAK2"}, res.peak2, peak2[best]);
+    check_eq({what, " EXP"}, res.info[30:24], tie_exp[best]);
+    check_eq({what, " DETECT"}, res.info[2], detect);
+    check_eq({what, " reserved bits of RES_INFO"}, res.info & 32'h80C0_00F8, 0);
+    check_eq({what, " tag of the reused capture"}, tag, sb_cap_tag);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Job list
+  // ---------------------------------------------------------------------------
+  // TRUTH_AWAY puts the satellite outside the grid. Exponents still differ
+  // between bins, so the peaks follow the exponents read at run time, and a
+  // satellite inside the grid gives its bin the largest one.
+  function void tie_jobs_build();
+    int last = TIE_WORDS - 1;
+    int row = rng.range(1, ACC_ROWS - 2) * ACC_PER_ROW;
+    int far = rng.range(ACC_ROWS / 2, ACC_ROWS - 1) * ACC_PER_ROW;
+    int near_row = rng.range(1, ACC_ROWS / 2 - 2) * ACC_PER_ROW;
+
+    // words 4r and 4r+1
+    tie_add("lanes 0 1 of row 0, one above", 1, THRESH_NORMAL, TRUTH_AWAY,
+            '{
+                tie_bin(TIE_BASE, SHAPE_SINGLE, far + 2),
+                tie_bin(TIE_ABOVE, SHAPE_PAIR, 0, 1),
+                tie_bin(TIE_BELOW, SHAPE_SINGLE, row)
+            });
+    tie_add("lanes 0 1 of row 511, equal peaks", 1, THRESH_NORMAL, TRUTH_AWAY,
+            '{
+                tie_bin(TIE_BASE, SHAPE_PAIR, last - 3, last - 2, 1'b1),
+                tie_bin(TIE_EQUAL, SHAPE_SINGLE, row + 1),
+                tie_bin(TIE_BELOW, SHAPE_PAIR, row, row + 1)
+            });
+    tie_add("lanes 0 1 of a middle row", 2, THRESH_NORMAL, TRUTH_AWAY,
+            '{
+                tie_bin(TIE_BASE, SHAPE_SINGLE, near_row + 3, 0, 1'b0, SECOND_SPREAD, TIE_PEAK / 2),
+                tie_bin(TIE_ABOVE, SHAPE_PAIR, row, row + 1, 1'b1),
+                tie_bin(TIE_BELOW, SHAPE_PAIR, far, far + 1),
+                tie_bin(TIE_BELOW, SHAPE_SINGLE, 5)
+            });
+    tie_add("lanes 0 1 with lanes 2 3 lower", 1, THRESH_NORMAL, TRUTH_AWAY,
+            '{
+                tie_bin(TIE_BASE, SHAPE_PAIR, near_row + 4, near_row + 5, 1'b1),
+                tie_bin(TIE_BELOW, SHAPE_PAIR, row, row + 1)
+            });
+
+    // other lanes of one row
+    tie_add("lanes 2 3", 1, THRESH_NORMAL, TRUTH_AWAY,
+            '{
+                tie_bin(TIE_BASE, SHAPE_PAIR, row + 2, row + 3, 1'b1),
+                tie_bin(TIE_BELOW, SHAPE_PAIR, far, far + 1),
+                tie_bin(TIE_EQUAL, SHAPE_PAIR, 0, 1)
+            });
+    tie_add("lanes 1 2", 2, THRESH_NORMAL, TRUTH_AWAY,
+            '{
+                tie_bin(TIE_BASE, SHAPE_SINGLE, far, 0, 1'b0, SECOND_SPREAD, TIE_PEAK / 4),
+                tie_bin(TIE_BELOW, SHAPE_SINGLE, row),
+                tie_bin(TIE_ABOVE, SHAPE_PAIR, near_row + 1, near_row + 2, 1'b1)
+            });
+    tie_add(
+        "lanes 1 3", 1, THRESH_NORMAL, TRUTH_AWAY,
+        '{tie_bin(TIE_BASE, SHAPE_PAIR, far + 1, far + 3), tie_bin(TIE_BELOW, SHAPE_SINGLE, row)});
+    tie_add("lanes 0 3", 1, THRESH_NORMAL, TRUTH_AWAY,
+            '{
+                tie_bin(TIE_BASE, SHAPE_PAIR, row + 3, row),
+                tie_bin(TIE_BELOW, SHAPE_SINGLE, far),
+                tie_bin(TIE_BELOW, SHAPE_PAIR, 0, 1)
+            });
+    tie_add(
+        "whole rows", 1, THRESH_NORMAL, TRUTH_AWAY,
+        '{tie_bin(TIE_BASE, SHAPE_ROWS, far, near_row), tie_bin(TIE_EQUAL, SHAPE_ROWS, 0, last)});
+
+    // across rows
+    tie_add("lane 3 and lane 0 of the next row", 1, THRESH_NORMAL, TRUTH_AWAY,
+            '{
+                tie_bin(TIE_BASE, SHAPE_PAIR, row + 3, row + 4, 1'b1),
+                tie_bin(TIE_BELOW, SHAPE_SINGLE, far)
+            });
+    tie_add(
+        "lane 1 and lane 0 of a far row", 1, 8'h10, TRUTH_AWAY,
+        '{tie_bin(TIE_BASE, SHAPE_PAIR, far, near_row + 1), tie_bin(TIE_BELOW, SHAPE_SINGLE, row)});
+    tie_add("lane 3 and lane 0 of a far row", 1, 8'h11, TRUTH_AWAY,
+            '{
+                tie_bin(TIE_BASE, SHAPE_PAIR, near_row + 3, far, 1'b1),
+                tie_bin(TIE_EQUAL, SHAPE_PAIR, row, row + 1)
+            });
+
+    // exclusion around the wrap
+    tie_add("words 0 and 2047", 1, THRESH_NORMAL, TRUTH_AWAY,
+            '{
+                tie_bin(TIE_BASE, SHAPE_WRAP),
+                tie_bin(TIE_BELOW, SHAPE_WRAP),
+                tie_bin(TIE_EQUAL, SHAPE_PAIR, row, row + 1)
+            });
+
+    // detection edge and equal words
+    tie_add("ratio at the threshold", 1, 8'h30, TRUTH_AWAY,
+            '{
+                tie_bin(TIE_BASE, SHAPE_SINGLE, row + 2, 0, 1'b0, SECOND_EDGE),
+                tie_bin(TIE_BELOW, SHAPE_SINGLE, far)
+            });
+    tie_add("ratio just past the threshold", 1, 8'h30, TRUTH_AWAY,
+            '{
+                tie_bin(TIE_BASE, SHAPE_SINGLE, far + 1, 0, 1'b0, SECOND_OVER),
+                tie_bin(TIE_BELOW, SHAPE_SINGLE, row)
+            });
+    tie_add("all words equal", 1, 8'h10, TRUTH_AWAY,
+            '{
+                tie_bin(TIE_BASE, SHAPE_FLAT, 0, 0, 1'b0, SECOND_SPREAD, TIE_PEAK / 2),
+                tie_bin(TIE_ABOVE, SHAPE_FLAT)
+            });
+    tie_add("all words zero", 1, 0, TRUTH_AWAY,
+            '{
+                tie_bin(TIE_ZERO, SHAPE_FLAT),
+                tie_bin(TIE_ZERO, SHAPE_FLAT),
+                tie_bin(TIE_ZERO, SHAPE_FLAT)
+            });
+
+    // exponents that differ
+    tie_add("equal aligned peaks, satellite late", 1, THRESH_NORMAL, 2,
+            '{
+                tie_bin(TIE_BASE, SHAPE_SINGLE, row),
+                tie_bin(TIE_BELOW, SHAPE_SINGLE, far),
+                tie_bin(TIE_EQUAL, SHAPE_PAIR, 0, 1)
+            });
+    tie_add("equal aligned peaks, satellite first", 1, THRESH_NORMAL, 0,
+            '{
+                tie_bin(TIE_BASE, SHAPE_PAIR, far, far + 1, 1'b0, SECOND_SPREAD, TIE_PEAK / 8),
+                tie_bin(TIE_EQUAL, SHAPE_SINGLE, row),
+                tie_bin(TIE_EQUAL, SHAPE_SINGLE, near_row)
+            });
+    tie_add("one above, satellite late", 2, THRESH_NORMAL, 3,
+            '{
+                tie_bin(TIE_BASE, SHAPE_SINGLE, row),
+                tie_bin(TIE_BELOW, SHAPE_SINGLE, far),
+                tie_bin(TIE_EQUAL, SHAPE_SINGLE, near_row),
+                tie_bin(TIE_ABOVE, SHAPE_PAIR, last - 3, last - 2),
+                tie_bin(TIE_EQUAL, SHAPE_SINGLE, 7)
+            });
+    tie_add("one above, satellite first", 1, THRESH_NORMAL, 0,
+            '{
+                tie_bin(TIE_BASE, SHAPE_SINGLE, row, 0, 1'b0, SECOND_SPREAD, TIE_PEAK / 8),
+                tie_bin(TIE_ABOVE, SHAPE_PAIR, far + 2, far + 3),
+                tie_bin(TIE_BELOW, SHAPE_SINGLE, 9)
+            });
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Test
+  // ---------------------------------------------------------------------------
+  task tie_job_run(int index);
+    tie_job_t job = tie_jobs[index];
+    string what = tie_names[index];
+    job_t push = sat_job(tie_sat, job.bin_count, job.len, job.thresh, 1'b0, job.truth_bin);
+    int pulses = 0;
+    longint start;
+    res_t res;
+    bit err;
+
+    reg_write(GA_REG_IRQ_STATUS, IRQ_RESULT_BIT);
+    job_stage(push);
+    apb_write(GA_REG_JOB_PUSH, rng.next(), err);
+    check(!err, {what, " push was refused"});
+
+    // rewrite each bin once its last millisecond is in
+    start = cycle;
+    while (!irq) begin
+      @(negedge clk);
+      if (`TB_DUT.acc_p20_done) begin
+        if (pulses % job.len == job.len - 1 && pulses < job.bin_count * job.len) begin
+          tie_craft(job, pulses / job.len, what);
+        end
+        pulses++;
+      end
+      if (cycle - start > TIE_JOB_LIMIT) begin
+        error_count++;
+        $display("ERROR  cycle %0d  %s: no result within %0d cycles", cycle, what, TIE_JOB_LIMIT);
+        finish_test();
+      end
+    end
+    check_eq({what, " accumulator passes"}, pulses, job.bin_count * job.len);
+
+    result_read(res);
+    tie_result_check(job, what, res);
+    result_pop();
+  endtask
+
+  task test_peak_ties();
+    longint cycles = 0;
+    string names[CORNER_COUNT] = '{
+        "a tie at equal exponents",
+        "a tie with the later exponent higher",
+        "a tie with the later exponent lower",
+        "a margin of one at equal exponents",
+        "a margin of one at different exponents"
+    };
+
+    tie_jobs_build();
+    foreach (tie_jobs[i])
+      cycles += TIE_JOB_SETUP + tie_jobs[i].bin_count * tie_jobs[i].len * CELL_BUDGET;
+    cycle_limit = TIE_SETUP + cycles;
+    foreach (tie_corners[i]) tie_corners[i] = 0;
+
+    signal_begin(int'(test_seed), IF_HZ, 1.0);
+    tie_sat = sat_make(rng.range(1, 32), 1500.0, real'(rng.range(0, 2047)) + 0.5, TIE_CN0);
+    sat_add(tie_sat);
+    fe_mode = FE_NOMINAL;
+    reset_dut(5);
+    fe_program(if_step(IF_HZ), 32'd0, GA_DEC_STEP_RST, {22'd0, GA_QTHR_RST});
+    reg_write(GA_REG_IRQ_ENABLE, IRQ_RESULT_BIT);
+
+    // one capture for every job
+    job_push(sat_job(tie_sat, 1, TIE_CAP_LEN, THRESH_NORMAL, 1'b1, 0));
+    results_collect(1, 500_000);
+    fe_mode = FE_OFF;
+
+    foreach (tie_jobs[i]) tie_job_run(i);
+
+    // every tie kind was met by a result
+    foreach (tie_corners[i]) begin
+      note($sformatf("%0d results decided by %s", tie_corners[i], names[i]));
+      check(tie_corners[i] > 0, $sformatf("no result was decided by %s", names[i]));
+    end
+    status_expect("at the end", status_word(0, 1, TIE_CAP_LEN, 0, 0));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
   virtual task run(string name);
@@ -714,6 +1304,7 @@ class tb_tests_search extends tb_tests;
       "top_bins_1ms": test_bins(1);
       "top_bins_8ms": test_bins(GA_CAP_MS_MAX);
       "top_acc_words": test_acc_words();
+      "top_peak_ties": test_peak_ties();
       default: super.run(name);
     endcase
   endtask
