@@ -12,8 +12,8 @@ Geirrod-ACQ design review
 The plan of the block was reviewed from the requirements and the plan
 alone, by working concrete cases through it. Each finding that could be
 shown is listed below with its severity, the fix now in the design, and the
-test or run that covers it. The last column says whether that test runs in
-the current suite.
+test or run that covers it. The last column says whether that test or run
+has been run on the current design, and with what outcome.
 
 .. list-table::
    :header-rows: 1
@@ -33,8 +33,8 @@ the current suite.
      - The agreement figure compares the hardware with the double-precision
        search on the same captured 2-bit samples. The loss figure compares
        whole chains on identical port samples.
-     - agreement run, loss run
-     - not yet run
+     - ``make accept-agree``, ``make accept-loss``
+     - run: 200 of 200 agree; loss 0.064 dB, standard error 0.075 dB
    * - R2
      - A 32-phase replay table gives 4.5% to 5.2% disagreement on identical
        captures, an 8-bit code spectrum about 0.4%, and an exact magnitude in
@@ -42,37 +42,40 @@ the current suite.
      - high
      - 1,024-phase replay table of 12-bit amplitude, 12-bit code spectrum
        components, the same alpha-max-plus-beta-min in both model modes.
-     - agreement run, table sweep
-     - not yet run
+     - ``make accept-agree``, ``make accept-sweep``
+     - run: 32 phases 7.0%, 256 phases 0.8%, 1,024 phases 0.1%, 8-bit spectrum 1.1%, 12-bit 0%
    * - R3
      - P10 reads a word every second cycle. With an even read-to-write
        latency a write and a read meet on one bank.
      - medium
      - Every pass has an odd read-to-write latency, P10 included.
-     - bank assertion in every simulation, FFT testbench, bank proof
-     - assertion and FFT testbench run
+     - bank assertions in every simulation, ``make test-fft_corr``,
+       ``make formal`` (k-induction at 8 to 2,048 points)
+     - run, passes
    * - R4
      - A scan of one value per cycle takes 4,096 cycles against the 1,200
        counted in the budget.
      - low
-     - The scan reads one 72-bit row per cycle, about 1,030 cycles.
-     - cold-start cycle measurement
-     - not yet run
+     - The scan reads one 72-bit row per cycle, about 1,035 cycles.
+     - ``make test-top_sweep4_ci`` (23,336 cycles per cell)
+     - run, passes
    * - R5
      - With both peaks zero the ratio rule reads 0 >= 0 and flags a
        detection, also on NO_CAPTURE and ABORTED results.
      - low
      - A detection needs a non-zero first peak and status OK.
-     - top_no_capture, threshold and all-zero tests
-     - partly run
+     - ``top_no_capture``, ``top_corner_levels``, ``top_abort``,
+       ``top_peak_ties``
+     - run, passes
    * - R6
      - The rule that no logic reads a word not written by the current job
        is false for a reused capture and for result rows.
      - low
      - No word is read unless written since reset and since the last event
        that invalidates it.
-     - capture and accumulator assertions, capture reuse test
-     - assertions run
+     - capture, code and accumulator assertions, ``top_no_capture``,
+       ``top_sweep4_ci``, ``top_abort``
+     - run, passes
    * - R7
      - The spectral product rounding was given to the accumulator unit while
        the multiply sits inside the transform pipeline, and the peak search
@@ -81,39 +84,40 @@ the current suite.
      - The spectral multiply is in the P10 path of the transform engine. The
        peak search reads through a port of the accumulator unit under a
        grant.
-     - accumulator grant assertion, bit-exact top test
-     - run
+     - grant assertions, every bit-exact top-level test
+     - run, passes
    * - R8
      - P20 uses every cycle of the accumulator port, so any stall or other
        access during P20 corrupts a row.
      - note
      - A pass never stalls once started, and nothing else requests the
        accumulator during P20.
-     - accumulator assertion, word-by-word multi-millisecond test
-     - assertion run
+     - accumulator assertions, ``top_acc_words`` (every word after every
+       millisecond)
+     - run, passes
    * - R9
      - A 30 dB-Hz loss run over 41 bins and 50 captures needs about
        400 million cycles.
      - note
      - The loss run searches three bins around the true Doppler and runs
-       outside the per-landing suite.
-     - loss run
-     - not yet run
+       outside the per-landing checks.
+     - ``make accept-loss``
+     - run: 0.064 dB, standard error 0.075 dB, 2,560 captures
    * - R10
      - The loss measured as first peak over noise mean picks a noise cell in
        most 30 dB-Hz captures, so a chain that loses 3 dB of signal still
        meets 0.5 dB.
      - high
      - The loss is measured at the injected code phase and Doppler bin, as
-       the true cell's mean minus the noise mean over the noise deviation,
+       the true cell's value minus the noise mean over the noise deviation,
        averaged over captures before conversion to dB.
-     - loss run
-     - not yet run
+     - ``make accept-loss``
+     - run: 0.064 dB, standard error 0.075 dB, 2,560 captures
    * - R11
      - A push written while an abort is finishing could be aborted or could
        run, depending on how the sequencer drains the queue.
      - medium
      - An abort covers only jobs accepted before it. Pushes are refused
        until the abort is done, and STATUS.ABORT_BUSY shows it.
-     - abort test with an immediate push
-     - not yet run
+     - ``top_abort_push``
+     - run, passes

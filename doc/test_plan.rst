@@ -13,12 +13,15 @@ Geirrod-ACQ test plan
 -----------------------
 
 ga_acq is verified in simulation with Verilator 5.052. The top-level
-testbench (``dv/tb/tb_ga_acq.sv``) drives the sample port from the signal
+testbench (``dv/tb/tb_ga_acq.sv``, with the four-instance top
+``dv/tb/tb_ga_acq4.sv`` and their shared ``dv/tb/tb_top_common.svh``)
+drives the sample port from the signal
 generator of the C reference model (``dv/model``) and the APB3 port from a
 requester of its own. Every result read from the block is compared with
 the model's result for the same job and the same captured samples, which
 the model takes over DPI. Tests are class methods in ``tb_tests.svh``,
-``tb_tests_search.svh`` and ``tb_tests_control.svh``.
+``tb_tests_search.svh``, ``tb_tests_control.svh``, ``tb_tests_agree.svh``
+and ``tb_tests_loss.svh``.
 
 The checkers below run in every top-level test.
 
@@ -202,10 +205,40 @@ top_sweep4_ci         eight jobs of 41 bins at 1 ms on one instance, the
                       cycles per cell from a cold start
 top_four_same         four instances running the same jobs on one capture,
                       results identical (``tb_ga_acq4``)
+top_peak_ties         accumulator contents written through the backdoor
+                      before each scan, with exact ties inside rows, across
+                      rows, at the exclusion wrap and between bins, against
+                      the peak rules computed in the test
+top_noiseless         the noiseless correlation peak against the direct
+                      time-domain sum, exactly in the model and within a
+                      derived bound in the block
+top_codes             the code stream of all 32 PRNs taken from the block,
+                      balance and cross-correlations of -1, -65 and 63 only
+top_agree_ci          eight trials of the agreement run, bit-exact against
+                      the model, agreement reported
+top_loss_ci           two captures of the loss run, the true bin's
+                      accumulator against the model word by word
 ====================  ========================================================
 
 ``top_sweep4`` runs the sweep on four instances and is kept in
 ``TESTS_LONG``, which ``make test-long`` runs.
+
+3.6 Acceptance runs
+-------------------
+
+The acceptance runs below measure the requirements' figures outside the
+per-landing checks, in eight parallel processes of the top-level testbench.
+
+====================  ========================================================
+target                measures
+====================  ========================================================
+accept-agree          200 trials at 45 dB-Hz, 41 bins at 1 ms, the block
+                      against the double-precision search on its own capture
+accept-loss           2,560 captures at 30 dB-Hz, 8 ms and three bins, the
+                      loss of the true cell's statistic and its standard error
+accept-sweep          1,000 model trials per setting of the replay table and
+                      the code spectrum width
+====================  ========================================================
 
 4 Cover points
 ==============
