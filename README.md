@@ -87,7 +87,7 @@ Each figure below was measured by the make target named with it. The requirement
 | disagreement added by the replay table (32, 256, 1,024 phases) and the code spectrum (8, 12 bits), 1,000 trials each | 7.0%, 0.8%, 0.1%; 1.1%, 0% | | `make accept-sweep` |
 | RTL line and branch coverage over the top-level tests, after listed exclusions | 100% and 100% (99.4% and 99.8% before) | 90% | `make coverage` |
 | FFT bank exclusivity | proved by k-induction at 8, 16, 32 and 2,048 points | SymbiYosys proof at reduced size | `make formal` |
-| mutants killed | 25 of 30 killed, 2 proved equivalent is 1 of them, see below | every row killed, proved or waived | `make mutants` |
+| deliberate test bugs (mutants) | 26 of 30 killed, 1 proved equivalent by eqy, 2 waived, 1 open | every row killed or proved, at most two waived | `make mutants` |
 
 The cells per unit from `make synth` are: transform engine 13,094, capture 3,687, accumulator 3,667, peak search 3,089, registers 2,243, front end 2,099, sequencer 943, code unit 420.
 
@@ -99,8 +99,11 @@ Each line names an open item and its reason.
 - The loss run drives one port sample per cycle instead of one in four to halve its simulation time. The port samples, and so both chains' inputs, are the same as at the nominal rate.
 - The RTL check of the noiseless correlation peak against the direct time-domain sum uses a bound carried over from the transform error bound by argument, not by proof, and about 100 times the error seen.
 - The layout run (`make pnr`) and the gate-level test of the synthesized netlist are not built yet. The timing above is of the netlist before placement, without wire load, clock tree or hold analysis.
-- The job-order proof of the queue and result FIFO (nothing lost, nothing duplicated, order kept) is not built yet. The same rule is checked by the scoreboard of every top-level test and by SVA in simulation.
 - The four-instance cold-start sweep takes about 90 s and runs only in `make test-long`. CI runs the same eight jobs on one instance.
 - A detection at THRESH 255 (ratio 15.94) is never reached with C/A signals, whose first-to-second peak ratio stays below about 16, so only its negative side is tested.
 - The P10 shift of 3 and the clipping of the code spectrum are never reached in the tests. No G2 state produces the clip, and the P10 case needs two inputs at the limit in one butterfly.
+- Mutant M13 survives every test and is listed in dv/mutants/open.txt. By reasoning it cannot change any output (the bit it sets is masked or shifted out wherever it could matter), but eqy cannot prove it, and the two waivers allowed are taken by M03 and M06, so the mutant rule is not met.
+- The SymbiYosys proof of job order through the queue and the result FIFO at reduced depths is not built. The rule is checked by the scoreboard of every top-level test and by SVA in simulation only.
+- Verilator counts 624 line points in the RTL, 389 of them in the two generated tables, so the line figure weighs the tables heavily. Coverage exclusions are matched by line number and must be checked after every RTL edit (a stale one fails the target).
+- The invariants that close the bank proof encode the current pipeline schedule of the transform engine, so a retimed engine makes the proof undecided (a failure) until they are updated.
 - RES_* reads reach the 4-wait-state limit of the specification when they meet a result write and a job take, which leaves no margin.
