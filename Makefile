@@ -19,7 +19,10 @@ TESTS_LONG   :=
 .PHONY: all lint elab test
 all: lint elab test
 
-include $(sort $(wildcard dv/*/*.mk))
+# The top-level testbench fragment comes first, because others name its
+# binary in their prerequisites.
+include dv/tb/tb.mk
+include $(filter-out dv/tb/tb.mk,$(sort $(wildcard dv/*/*.mk)))
 
 # -----------------------------------------------------------------------------
 # Lint

@@ -12,9 +12,6 @@ TESTS         += top_loss_ci top_noiseless top_codes
 .PHONY: accept-loss test-top_loss_ci test-top_noiseless test-top_codes \
         build-top_loss_ci build-top_noiseless build-top_codes
 
-# This file is read before tb.mk, so the rules name the phony tb-build and
-# leave $(TB_BIN) and tb_run to the recipes.
-
 # -----------------------------------------------------------------------------
 # Loss run
 # -----------------------------------------------------------------------------
