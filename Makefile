@@ -30,6 +30,10 @@ include $(filter-out dv/tb/tb.mk,$(sort $(wildcard dv/*/*.mk)))
 lint:
 	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt -f $(RTL_F) --top-module $(TOP)
 	slang --quiet -f $(RTL_F) --top $(TOP)
+	@for f in $(filter %.v,$(shell cat $(RTL_F))); do \
+	  verible-verilog-format --flagfile=rtl/verible_format.flags --verify $$f || exit 1; \
+	done
+	@echo "PASS format"
 
 # -----------------------------------------------------------------------------
 # Elaboration check

@@ -46,18 +46,18 @@ module ga_capture (
   // ---------------------------------------------------------------------------
   // Capture control
   // ---------------------------------------------------------------------------
-  reg                  cap_busy_q;
-  reg                  cap_fe_run_q;
-  reg                  cap_valid_q;
-  reg                  cap_done_q;
-  reg  [GA_LEN_W-1:0]  cap_len_q;
-  reg  [GA_LEN_W-1:0]  cap_end_ms_q;
-  reg  [  SLOT_W-1:0]  cap_slot_q;
-  reg  [GA_CAP_AW-1:0] cap_word_q;
-  reg  [  PACK_W-1:0]  cap_pack_q;
+  reg cap_busy_q;
+  reg cap_fe_run_q;
+  reg cap_valid_q;
+  reg cap_done_q;
+  reg [GA_LEN_W-1:0] cap_len_q;
+  reg [GA_LEN_W-1:0] cap_end_ms_q;
+  reg [SLOT_W-1:0] cap_slot_q;
+  reg [GA_CAP_AW-1:0] cap_word_q;
+  reg [PACK_W-1:0] cap_pack_q;
 
-  wire                 cap_take = fe_smp_valid & cap_fe_run_q;
-  wire                 cap_wr_go = cap_take & (&cap_slot_q);
+  wire cap_take = fe_smp_valid & cap_fe_run_q;
+  wire cap_wr_go = cap_take & (&cap_slot_q);
   wire                 cap_last = cap_wr_go
       & ({1'b0, cap_word_q[GA_CAP_AW-1-:GA_MS_W]} == cap_end_ms_q)
       & (&cap_word_q[WORD_MS_W-1:0]);
@@ -119,17 +119,17 @@ module ga_capture (
   // Cycle c of a replay reads word pair c / 4 of the millisecond, the word
   // of x_n on c mod 4 = 0 and the word of x_n+1024 on c mod 4 = 1. A start
   // is taken only for a millisecond inside the valid capture.
-  reg                   rep_run_q;
-  reg  [GA_WORD_AW-1:0] rep_cnt_q;
-  reg  [   GA_MS_W-1:0] rep_ms_q;
+  reg rep_run_q;
+  reg [GA_WORD_AW-1:0] rep_cnt_q;
+  reg [GA_MS_W-1:0] rep_ms_q;
 
-  wire                  rep_stop = seq_abort | seq_cap_start;
+  wire rep_stop = seq_abort | seq_cap_start;
   wire                  rep_accept = fft_rep_start & ~rep_run_q & ~rep_stop & cap_valid_q
       & ({1'b0, seq_cell_ms} < cap_len_q);
 
-  wire                  rep_rd_go = rep_run_q & ~rep_cnt_q[1];
-  wire                  rep_rd_b = rep_cnt_q[0];
-  wire [ GA_CAP_AW-1:0] rep_rd_addr = {rep_ms_q, rep_rd_b, rep_cnt_q[GA_WORD_AW-1:SLOT_W]};
+  wire rep_rd_go = rep_run_q & ~rep_cnt_q[1];
+  wire rep_rd_b = rep_cnt_q[0];
+  wire [GA_CAP_AW-1:0] rep_rd_addr = {rep_ms_q, rep_rd_b, rep_cnt_q[GA_WORD_AW-1:SLOT_W]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

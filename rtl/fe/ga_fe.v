@@ -80,15 +80,15 @@ module ga_fe (
   // The first accepted sample after cap_fe_run rises restarts every
   // accumulator, so the configuration is taken straight from the ports on
   // that sample.
-  wire                    fe_accept = fe_valid & cap_fe_run;
-  reg                     fe_first_q;
-  wire                    fe_start = fe_accept & fe_first_q;
-  wire [ GA_NCO_W-1:0]    fe_cfg_step = cfg_if_step + cfg_osc_offset;
+  wire                 fe_accept = fe_valid & cap_fe_run;
+  reg                  fe_first_q;
+  wire                 fe_start = fe_accept & fe_first_q;
+  wire [ GA_NCO_W-1:0] fe_cfg_step = cfg_if_step + cfg_osc_offset;
 
-  reg  [ GA_NCO_W-1:0]    fe_step_q;
-  reg  [ GA_NCO_W-1:0]    fe_dec_q;
-  reg  [GA_QTHR_W-1:0]    fe_thresh_q;
-  reg  [ GA_TAG_W-1:0]    fe_tag_q;
+  reg  [ GA_NCO_W-1:0] fe_step_q;
+  reg  [ GA_NCO_W-1:0] fe_dec_q;
+  reg  [GA_QTHR_W-1:0] fe_thresh_q;
+  reg  [ GA_TAG_W-1:0] fe_tag_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,9 +116,9 @@ module ga_fe (
   // ---------------------------------------------------------------------------
   // Stage 0: IF and decimation oscillators
   // ---------------------------------------------------------------------------
-  reg  [GA_NCO_W-1:0]     fe_phase_q;
-  reg  [GA_NCO_W-1:0]     fe_dec_acc_q;
-  wire [  GA_NCO_W:0]     fe_dec_sum = {1'b0, fe_dec_acc_q} + {1'b0, fe_dec_q};
+  reg  [    GA_NCO_W-1:0] fe_phase_q;
+  reg  [    GA_NCO_W-1:0] fe_dec_acc_q;
+  wire [      GA_NCO_W:0] fe_dec_sum = {1'b0, fe_dec_acc_q} + {1'b0, fe_dec_q};
 
   reg                     fe_valid_s0;
   reg                     fe_first_s0;
@@ -173,8 +173,8 @@ module ga_fe (
   reg                       fe_valid_s1;
   reg                       fe_first_s1;
   reg                       fe_dump_s1;
-  reg  signed [MIXED_W-1:0] fe_mi_s1;
-  reg  signed [MIXED_W-1:0] fe_mq_s1;
+  reg signed  [MIXED_W-1:0] fe_mi_s1;
+  reg signed  [MIXED_W-1:0] fe_mq_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -197,8 +197,8 @@ module ga_fe (
   // ---------------------------------------------------------------------------
   // Stage 2: window sums
   // ---------------------------------------------------------------------------
-  reg  signed [GA_FE_SUM_W-1:0] fe_sum_i_q;
-  reg  signed [GA_FE_SUM_W-1:0] fe_sum_q_q;
+  reg signed [GA_FE_SUM_W-1:0] fe_sum_i_q;
+  reg signed [GA_FE_SUM_W-1:0] fe_sum_q_q;
 
   wire signed [GA_FE_SUM_W-1:0] fe_base_i = fe_first_s1 ? {GA_FE_SUM_W{1'b0}} : fe_sum_i_q;
   wire signed [GA_FE_SUM_W-1:0] fe_base_q = fe_first_s1 ? {GA_FE_SUM_W{1'b0}} : fe_sum_q_q;
@@ -207,9 +207,9 @@ module ga_fe (
   wire signed [GA_FE_SUM_W-1:0] fe_next_q = fe_base_q
       + {{(GA_FE_SUM_W - MIXED_W) {fe_mq_s1[MIXED_W-1]}}, fe_mq_s1};
 
-  reg                           fe_valid_s2;
-  reg  signed [GA_FE_SUM_W-1:0] fe_win_i_s2;
-  reg  signed [GA_FE_SUM_W-1:0] fe_win_q_s2;
+  reg fe_valid_s2;
+  reg signed [GA_FE_SUM_W-1:0] fe_win_i_s2;
+  reg signed [GA_FE_SUM_W-1:0] fe_win_q_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,8 +246,8 @@ module ga_fe (
       : {1'b0, fe_win_q_s2};
   wire [GA_FE_SUM_W:0] fe_thresh_ext = {{(GA_FE_SUM_W + 1 - GA_QTHR_W) {1'b0}}, fe_thresh_q};
 
-  reg                  fe_valid_s3;
-  reg  [ GA_SMP_W-1:0] fe_smp_s3;
+  reg fe_valid_s3;
+  reg [GA_SMP_W-1:0] fe_smp_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

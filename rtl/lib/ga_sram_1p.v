@@ -178,7 +178,7 @@ module ga_sram_1p #(
   // read and holds through writes and idle cycles, as on the macro.
   localparam integer DEPTH = 1 << AW;
 
-  reg [DW-1:0] ram_mem    [0:DEPTH-1];
+  reg [DW-1:0] ram_mem     [0:DEPTH-1];
   reg [DW-1:0] ram_rdata_q;
 
   always @(posedge clk) begin

@@ -22,7 +22,7 @@ module ga_acq (
     output wire        irq
 );
 
-`include "ga_defs.vh"
+  `include "ga_defs.vh"
 
   // ---------------------------------------------------------------------------
   // Interconnect

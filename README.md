@@ -55,7 +55,7 @@ meant to share one sample bus.
 | command | what it does |
 |---|---|
 | `make ci` | the per-landing checks: lint, elab, test, coverage, formal and mutants |
-| `make lint` | Verilator -Wall and slang on the shipped RTL, waivers in rtl/lint_waivers.vlt |
+| `make lint` | Verilator -Wall and slang on the shipped RTL, waivers in rtl/lint_waivers.vlt, and Verible formatting with the options of rtl/verible_format.flags |
 | `make elab` | Yosys reads the whole design and rejects latches, loops, undriven and multiply driven nets |
 | `make test` | every registered model, unit and top-level test on fixed seeds, assertions on, random initial state |
 | `make test-long` | long runs outside CI (the four-instance cold-start sweep) |
@@ -67,7 +67,7 @@ meant to share one sample bus.
 | `make mutants` | the rows of dv/mutants/mutants.tsv, deliberate test bugs each planted in a copy of the RTL |
 | `make synth` | OpenROAD flow synthesis on IHP SG13G2, cells per unit and slow-corner timing of the netlist |
 
-The test command of this repository is `make ci`, run by `.ci/run`. It needs Verilator 5, Yosys with read_slang, SymbiYosys, slang, gcc and python3 with NumPy.
+The test command of this repository is `make ci`, run by `.ci/run`. It needs Verilator 5, Yosys with read_slang, SymbiYosys, slang, Verible, gcc and python3 with NumPy.
 
 ## Measured results
 
