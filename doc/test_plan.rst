@@ -73,7 +73,9 @@ target                 action
 ``make test-<name>``   one test
 ``make test-long``     the tests in ``TESTS_LONG``, outside the per-landing
                        checks
-``make coverage``      the top-level tests on a coverage build, section 5
+``make coverage``      the top-level tests on a coverage build, and the
+                       engine cover points of fft_p10_shift and
+                       fft_code_clip, section 5
 ``make formal``        SymbiYosys proof of FFT bank exclusivity, not in
                        ``TESTS``
 ``make mutants``       deliberate test bugs applied to copies of the tree,
@@ -98,6 +100,10 @@ model_fft_bound       transform round trip with the error held to its
                       bound
 model_numpy           codes, correlation, front end, transform and whole
                       jobs against NumPy
+model_code_clip       code program of all 1,024 G2 states, each without a
+                      clip and equal to the code program run on its chip
+                      sequence, and the clip of the chip sequences of
+                      fft_code_clip
 ====================  ========================================================
 
 3.2 Transform engine
@@ -118,6 +124,14 @@ fft_cycles            cycle budgets of the code and correlation programs
 fft_abort             abort at the start, in passes 0, 6, 10, 19 and 20 and
                       while waiting for the grant, each followed by a
                       correct program
+fft_p10_shift         period-8 inputs whose stage 9 outputs at points 5 and
+                      7 are 16,383, so that P10 shifts by 3, at four
+                      offsets and signs against code, random and unit
+                      spectra, the model's P10 shift checked to be 3
+fft_code_clip         code programs of constant and alternating chip
+                      sequences, each clipping one real component at code
+                      stage 11 in the model, each followed by a correlation
+                      against the clipped spectrum the engine stored
 ====================  ========================================================
 
 3.3 Registers, queues and interrupts
@@ -209,6 +223,13 @@ top_peak_ties         accumulator contents written through the backdoor
                       before each scan, with exact ties inside rows, across
                       rows, at the exclusion wrap and between bins, against
                       the peak rules computed in the test
+top_thresh_edge       accumulator contents written through the backdoor as
+                      in top_peak_ties, with PEAK1 on, one above and one
+                      below the boundary 16 PEAK1 = 255 PEAK2 at THRESH 255,
+                      at both ends of the word range and over 1 to 3 bins,
+                      PEAK2 zero, all words zero, and three cases at
+                      THRESH 0, against the model's peak search on the same
+                      words and exponents
 top_noiseless         the noiseless correlation peak against the direct
                       time-domain sum, exactly in the model and within a
                       derived bound in the block
@@ -246,10 +267,17 @@ accept-sweep          1,000 model trials per setting of the replay table and
 The cover points are ``cover property`` statements of one boolean
 expression each in ``dv/coverage/cover_points.sv``, bound into ga_acq.
 They use the top-level ports and the unit ports of ga_acq only. The staged
-BINS and LEN, the queued job count, the running job and the result count
-are rebuilt inside the checker from APB accesses and unit handshakes, and
-an assertion holds the counts against every STATUS read. A point counts
-once per cycle its expression is true.
+BINS and LEN, the queued job count, the running job, its THRESH and the
+result count are rebuilt inside the checker from APB accesses and unit
+handshakes, and an assertion holds the counts against every STATUS read.
+A point counts once per cycle its expression is true.
+
+Two points are bound into ga_fft_dp and use its ports, because the
+corners they record reach no port of ga_acq. c_p10_shift_3 is the P10
+mode with a pass shift of 3. For c_code_clip the checker takes every bank
+word read in code stage 11, which holds one stage 11 butterfly, forms the
+shifted sums and differences of its two points and records a component
+beyond 2047.
 
 The cover points and the tests that hit them are listed below, as
 measured by ``make coverage``.
@@ -320,6 +348,26 @@ c_len_8                     searched job with LEN 8        top_two_prn,
                                                            top_bins_8ms,
                                                            top_corner_signal,
                                                            top_corner_levels
+c_thresh_max_detect         OK result with DETECT at       top_thresh_edge
+                            THRESH 255
+c_thresh_max_no_detect      OK result without DETECT at    top_corner_levels,
+                            THRESH 255                     top_thresh_edge
+c_thresh_max_equal          OK result at THRESH 255 with   top_thresh_edge
+                            16 PEAK1 = 255 PEAK2, PEAK1
+                            not zero
+c_thresh_max_one_above      as c_thresh_max_equal with     top_thresh_edge
+                            PEAK1 one higher
+c_thresh_max_one_below      as c_thresh_max_equal with     top_thresh_edge
+                            PEAK1 one lower
+c_thresh_zero_detect        OK result with DETECT at       top_corner_levels,
+                            THRESH 0                       top_thresh_edge
+c_thresh_zero_no_detect     OK result without DETECT at    top_corner_levels,
+                            THRESH 0                       top_peak_ties,
+                                                           top_thresh_edge
+c_p10_shift_3               P10 running with a pass shift  fft_p10_shift
+                            of 3
+c_code_clip                 code stage 11 butterfly with   fft_code_clip
+                            a component beyond 2047
 ==========================  =============================  =====================
 
 A searched job is one taken outside an abort with CAPTURE set or with a
@@ -340,7 +388,10 @@ Each test runs through its own make target, with its seeds and pass check,
 and ``dv/coverage/cov_launch`` stands in for the binary to give each test
 its own data file. The data files are merged with ``verilator_coverage``
 and totalled by ``dv/coverage/cov_report``. Only files under ``rtl/`` are
-counted. The report is written to ``build/coverage/report.txt``, the
+counted. fft_p10_shift and fft_code_clip then run on a build of the
+transform testbench with ``cover_points.sv`` and ``--coverage-user`` alone,
+so their data adds to the cover points and not to the line and branch
+figures. The report is written to ``build/coverage/report.txt``, the
 uncovered points to ``build/coverage/uncovered.txt`` and the annotated
 sources to ``build/coverage/annotate/``. The target takes about 3 minutes
 on 8 cores from a clean tree, most of it in top_full_grid.
@@ -402,7 +453,7 @@ point                              reason
 -----------
 
 The figures per unit are given below, as measured by ``make coverage``
-on the 20 top-level tests of section 3 that run on ``tb_ga_acq``.
+on the 23 top-level tests of section 3 that run on ``tb_ga_acq``.
 
 ============  ====================  ====================
 unit          line                  branch
@@ -427,9 +478,25 @@ Without the exclusions the totals are 99.4 % (624/628) and 99.8 %
 The items below are outside the measurement or thinly covered.
 
 * top_four_same and top_sweep4 run on ``tb_ga_acq4`` and are not part of the
-  coverage run. The FFT testbench and the model tests are not part of it
-  either. ga_fft reaches every reachable point from the top level, so the
-  FFT testbench would not raise its figure.
+  coverage run. The FFT testbench adds only the cover points of
+  fft_p10_shift and fft_code_clip, and the model tests are not part of it.
+  ga_fft reaches every reachable point from the top level, so the FFT
+  testbench would not raise the line and branch figures.
+* The clip of the code spectrum cannot be reached through a job. The input
+  of a code program is set by G2_INIT alone, and model_code_clip runs the
+  bit-exact code program for all 1,024 values. None clips, and the largest
+  stored component is 1,711 against the limit of 2,047. fft_code_clip
+  reaches the clip with chip sequences driven on the code stream of
+  ga_fft, on real components only. No chip sequence tried clips an
+  imaginary component.
+* The P10 shift of 3 is reached only in fft_p10_shift, with crafted replay
+  points. Plain stages keep the P9 inputs within 8,192, so the shift
+  needs two stage 9 outputs of exactly 16,383 in magnitude in one stage 10
+  butterfly, and none above. No top-level test produces this, and whether
+  any capture and carrier word can was not searched.
+* A detection at THRESH 255 is reached only with accumulator words written
+  through the backdoor (top_thresh_edge), because C/A signals never give a
+  first-to-second peak ratio of 15.94.
 * c_abort_in_abort is hit on one cycle of top_abort_push, c_abort_scan
   and c_abort_meets_result on two cycles of top_abort, and
   c_fe_write_in_capture on two cycles of top_sample_rates. Each rests on

@@ -16,11 +16,14 @@ module cover_points (
     input logic        job_valid,
     input logic [ 5:0] job_bins,
     input logic [ 3:0] job_len,
+    input logic [ 7:0] job_thresh,
     input logic        job_capture,
     input logic        seq_job_pop,
     input logic        seq_res_valid,
     input logic [ 1:0] seq_res_status,
     input logic        seq_res_detect,
+    input logic [17:0] seq_res_peak1,
+    input logic [17:0] seq_res_peak2,
     input logic        regs_res_ready,
     input logic        reg_abort,
     input logic        seq_abort,
@@ -64,17 +67,19 @@ module cover_points (
   logic [3:0] queued;
   logic       running;
   logic [4:0] results;
+  logic [7:0] running_thresh;
 
   wire  [5:0] credit_used = 6'(queued) + 6'(running) + 6'(results);
   // verilog_format: on
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
-      staged_bins <= '0;
-      staged_len  <= '0;
-      queued      <= '0;
-      running     <= 1'b0;
-      results     <= '0;
+      staged_bins    <= '0;
+      staged_len     <= '0;
+      queued         <= '0;
+      running        <= 1'b0;
+      results        <= '0;
+      running_thresh <= '0;
     end else begin
       if (write_done && paddr == GA_REG_JOB_SEARCH) begin
         staged_bins <= pwdata[5:0];
@@ -84,6 +89,7 @@ module cover_points (
       results <= results + 5'(regs_res_ready) - 5'(pop_ok);
       if (seq_job_pop) running <= 1'b1;
       else if (regs_res_ready) running <= 1'b0;
+      if (seq_job_pop) running_thresh <= job_thresh;
     end
   end
 
@@ -102,6 +108,10 @@ module cover_points (
   wire result_ok    = result_write && seq_res_status == GA_ST_OK;
   wire job_start    = seq_job_pop && !seq_abort_busy;
   wire job_searched = job_start && (job_capture || (cap_valid && cap_len >= job_len));
+  wire thresh_max   = running_thresh == 8'd255;
+  wire thresh_zero  = running_thresh == 8'd0;
+  wire [25:0] ratio_lhs = {seq_res_peak1, 4'd0};
+  wire [25:0] ratio_rhs = 26'(seq_res_peak2) * 26'd255;
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
@@ -188,6 +198,85 @@ module cover_points (
   c_len_8 :
   cover property (@(posedge clk) rst_sync_n && job_searched && 32'(job_len) == GA_CAP_MS_MAX);
 
+  // ---------------------------------------------------------------------------
+  // Ratio test at the ends of THRESH
+  // ---------------------------------------------------------------------------
+  c_thresh_max_detect :
+  cover property (@(posedge clk) rst_sync_n && result_ok && thresh_max && seq_res_detect);
+  c_thresh_max_no_detect :
+  cover property (@(posedge clk) rst_sync_n && result_ok && thresh_max && !seq_res_detect);
+  c_thresh_max_equal :
+  cover property (@(posedge clk) rst_sync_n && result_ok && thresh_max && seq_res_peak1 != 0 &&
+                  ratio_lhs == ratio_rhs);
+  c_thresh_max_one_above :
+  cover property (@(posedge clk) rst_sync_n && result_ok && thresh_max && seq_res_peak1 != 0 &&
+                  ratio_lhs == ratio_rhs + 26'd16);
+  c_thresh_max_one_below :
+  cover property (@(posedge clk) rst_sync_n && result_ok && thresh_max && seq_res_peak1 != 0 &&
+                  ratio_lhs + 26'd16 == ratio_rhs);
+  c_thresh_zero_detect :
+  cover property (@(posedge clk) rst_sync_n && result_ok && thresh_zero && seq_res_detect);
+  c_thresh_zero_no_detect :
+  cover property (@(posedge clk) rst_sync_n && result_ok && thresh_zero && !seq_res_detect);
+
+endmodule
+
+// -----------------------------------------------------------------------------
+// Transform datapath corners, bound into ga_fft_dp
+// -----------------------------------------------------------------------------
+// Every bank word read in code stage 11 holds one butterfly. Its shifted sum
+// and difference are formed here and compared with the clip limit, because
+// the clip itself reaches no port. RAM data returns one cycle after the read.
+module cover_points_dp (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        md_p10,
+    input logic        md_code11,
+    input logic [ 2:0] dp_shift,
+    input logic        rd_en_s0,
+    input logic        rd_bank_s0,
+    input logic [63:0] bank0_rdata,
+    input logic [63:0] bank1_rdata
+);
+
+  `include "ga_defs.vh"
+
+  function automatic int shifted(logic [15:0] value, logic [2:0] shift);
+    int v = int'($signed(value));
+    if (shift == 0) return v;
+    return (v + (1 <<< (shift - 1)) - 1 + ((v >>> shift) & 1)) >>> shift;
+  endfunction
+
+  function automatic bit beyond(int v);
+    return v > GA_CS_MAX || v < -GA_CS_MAX;
+  endfunction
+
+  logic rd_valid;
+  logic rd_bank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid <= 1'b0;
+      rd_bank  <= 1'b0;
+    end else begin
+      rd_valid <= rd_en_s0;
+      rd_bank  <= rd_bank_s0;
+    end
+  end
+
+  // verilog_format: off
+  wire [63:0] word    = rd_bank ? bank1_rdata : bank0_rdata;
+  wire        clip_re = beyond(shifted(word[15:0], dp_shift) + shifted(word[47:32], dp_shift)) ||
+                        beyond(shifted(word[15:0], dp_shift) - shifted(word[47:32], dp_shift));
+  wire        clip_im = beyond(shifted(word[31:16], dp_shift) + shifted(word[63:48], dp_shift)) ||
+                        beyond(shifted(word[31:16], dp_shift) - shifted(word[63:48], dp_shift));
+  // verilog_format: on
+
+  c_p10_shift_3 :
+  cover property (@(posedge clk) rst_n && md_p10 && dp_shift == 3'd3);
+  c_code_clip :
+  cover property (@(posedge clk) rst_n && md_code11 && rd_valid && (clip_re || clip_im));
+
 endmodule
 
 bind ga_acq cover_points u_cover_points (
@@ -204,11 +293,14 @@ bind ga_acq cover_points u_cover_points (
     .job_valid     (job_valid),
     .job_bins      (job_bins),
     .job_len       (job_len),
+    .job_thresh    (job_thresh),
     .job_capture   (job_capture),
     .seq_job_pop   (seq_job_pop),
     .seq_res_valid (seq_res_valid),
     .seq_res_status(seq_res_status),
     .seq_res_detect(seq_res_detect),
+    .seq_res_peak1 (seq_res_peak1),
+    .seq_res_peak2 (seq_res_peak2),
     .regs_res_ready(regs_res_ready),
     .reg_abort     (reg_abort),
     .seq_abort     (seq_abort),
@@ -220,4 +312,16 @@ bind ga_acq cover_points u_cover_points (
     .fft_busy      (fft_busy),
     .seq_fft_code  (seq_fft_code),
     .peak_busy     (peak_busy)
+);
+
+bind ga_fft_dp cover_points_dp u_cover_points (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .md_p10     (md_p10),
+    .md_code11  (md_code11),
+    .dp_shift   (dp_shift),
+    .rd_en_s0   (rd_en_s0),
+    .rd_bank_s0 (rd_bank_s0),
+    .bank0_rdata(bank0_rdata),
+    .bank1_rdata(bank1_rdata)
 );

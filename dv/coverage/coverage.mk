@@ -42,6 +42,8 @@ COV_FIND     = $(COV_RUN) -pq 2>/dev/null | \
 # -----------------------------------------------------------------------------
 # Coverage run
 # -----------------------------------------------------------------------------
+# FFT_COV_TESTS, from dv/fft/fft.mk, run on a build of the transform
+# testbench that counts only the cover points inside ga_fft.
 .PHONY: coverage
 coverage:
 	@rm -rf $(COV_DAT_DIR) $(COV_LOG_DIR) $(COV_DATA) $(COV_DIR)/annotate
@@ -56,6 +58,11 @@ coverage:
 	printf '%s\n' $$tests | xargs -P $(COV_JOBS) -I{} sh -c \
 	  '$(COV_RUN) test-{} > $(COV_LOG_DIR)/{}.log 2>&1; \
 	   echo $$? > $(COV_LOG_DIR)/{}.rc'; \
+	for t in $(FFT_COV_TESTS); do \
+	  $(MAKE) --no-print-directory cov-$$t COV_DAT_DIR=$(COV_DAT_DIR) > $(COV_LOG_DIR)/$$t.log 2>&1; \
+	  echo $$? > $(COV_LOG_DIR)/$$t.rc; \
+	  tests="$$tests $$t"; \
+	done; \
 	fail=0; \
 	for t in $$tests; do \
 	  rc=$$(cat $(COV_LOG_DIR)/$$t.rc 2>/dev/null || echo 1); \

@@ -538,6 +538,30 @@ module tb_ga_fft;
     end
   endfunction
 
+  // Period-8 input whose stage 9 outputs at points 5 and 7 are 16383, so
+  // that after the P9 shift of 1 both are 8192 and their stage 10 sum is
+  // 16384, which sets the P10 shift to 3. Only even offsets keep the two
+  // points in one butterfly. Bit 0 of offset_conj selects the conjugate.
+  function automatic void fill_p10_edge(int sign, int offset_conj);
+    int pattern_re[8] = '{0, 5793, 0, -5793, 0, -5792, 0, 5792};
+    int pattern_im[8] = '{0, 5792, 0, 5792, 0, -5792, 0, -5792};
+    int offset = offset_conj & ~1;
+    int conj = (offset_conj & 1) ? -1 : 1;
+    for (int n = 0; n < NPT; n++) begin
+      in_re[n] = sign * pattern_re[(n+offset)%8];
+      in_im[n] = sign * conj * pattern_im[(n+offset)%8];
+    end
+  endfunction
+
+  // Chip sequences that no G2 state gives: constant 0 or 1, and alternating
+  // from 0 or from 1. Each clips one real component at stage 11.
+  function automatic void load_chip_pattern(int pattern);
+    for (int n = 0; n < NPT; n++) begin
+      chip_bit[n] = pattern < 2 ? pattern[0] : 1'((n + pattern) & 1);
+      ga_mdl_code_chip_set(n, int'(chip_bit[n]));
+    end
+  endfunction
+
   function automatic void load_chips(int g2);
     int chips[1023];
     for (int c = 0; c < 1023; c++) chips[c] = ga_mdl_code_chip(g2, c);
@@ -743,15 +767,24 @@ module tb_ga_fft;
              errors == fails_before ? "ok" : "MISMATCH");
   endtask
 
-  task automatic run_code(string label, int prn, output longint cycles);
+  // A negative pattern runs the Gold code of prn, else the chip pattern.
+  task automatic run_code(string label, int prn, int pattern, output longint cycles);
     int g2;
     int fails_before;
+    int clips;
     logic [31:0] even, odd;
     logic [47:0] row;
     fails_before = errors;
-    g2 = ga_mdl_g2_for_prn(prn);
-    load_chips(g2);
-    ga_mdl_code_program(g2);
+    if (pattern < 0) begin
+      g2 = ga_mdl_g2_for_prn(prn);
+      load_chips(g2);
+      ga_mdl_code_program(g2);
+    end else begin
+      load_chip_pattern(pattern);
+      clips = ga_mdl_code_program_chips();
+      $display("code  %-28s model clips %0d components", label, clips);
+      void'(expect_that(clips > 0, $sformatf("%s: the model clips no component", label)));
+    end
     start_program(1'b1);
     wait_done(GRANT_HIGH, 0, cycles);
     void'(expect_that(
@@ -898,7 +931,9 @@ module tb_ga_fft;
     IN_ALTERNATING,
     IN_IMPULSE,
     IN_MAX_MAGNITUDE,
-    IN_REPLAY
+    IN_REPLAY,
+    IN_P10_EDGE,
+    IN_CHIP_PATTERN
   } input_e;
 
   typedef enum int {
@@ -955,6 +990,12 @@ module tb_ga_fft;
     plan[$].kind = STEP_CODE;
   endfunction
 
+  function automatic void add_code_chips(string label, int pattern, int gap);
+    add_code(label, 0, gap);
+    plan[$].stim = IN_CHIP_PATTERN;
+    plan[$].re   = pattern;
+  endfunction
+
   // The abort falls offset to offset + spread cycles into the target pass.
   // The engine is then left idle for 5 to 600 cycles before the next step.
   function automatic void add_abort(string label, int target, int offset, int spread, int prn,
@@ -975,6 +1016,7 @@ module tb_ga_fft;
       IN_IMPULSE:       fill_impulse(rand_range(0, NPT - 1), s.re, s.im);
       IN_MAX_MAGNITUDE: fill_max_magnitude();
       IN_REPLAY:        fill_replay(ga_mdl_g2_for_prn(s.prn), rand_range(0, NPT - 1), $urandom());
+      IN_P10_EDGE:      fill_p10_edge(s.re, s.im);
       default:          ;
     endcase
     case (s.cs)
@@ -1007,9 +1049,18 @@ module tb_ga_fft;
       case (s.kind)
         STEP_CORR: begin
           prepare_input(s);
+          if (s.stim == IN_P10_EDGE) begin
+            $display("corr  %-28s model P10 shift %0d", s.label, ga_mdl_fft_shift(10));
+            void'(expect_that(
+                ga_mdl_fft_shift(10) == 3,
+                $sformatf(
+                    "%s: model P10 shift %0d, expected 3", s.label, ga_mdl_fft_shift(10))
+            ));
+          end
           run_corr(s.label, s.grant, s.hold, s.bound, cycles);
         end
-        STEP_CODE: run_code(s.label, s.prn, cycles);
+        STEP_CODE:
+        run_code(s.label, s.prn, s.stim == IN_CHIP_PATTERN ? s.re : -1, cycles);
         default: begin
           if (s.target >= 32) begin
             load_chips(ga_mdl_g2_for_prn(s.prn));
@@ -1098,6 +1149,27 @@ module tb_ga_fft;
     add_corr("random, engine PRN 9", IN_RANDOM, 0, 0, CS_ENGINE, 9, 0);
   endfunction
 
+  function automatic void plan_p10_shift();
+    add_corr("P10 edge, PRN 1 spectrum", IN_P10_EDGE, 1, 0, CS_CODE, 1, 0);
+    add_corr("P10 edge negated, random", IN_P10_EDGE, -1, 3, CS_RANDOM, 0, 30, GRANT_LATE, 400);
+    add_corr("P10 edge offset 4, unit", IN_P10_EDGE, 1, 5, CS_UNIT, 0, 0);
+    add_corr("P10 edge offset 6, PRN 20", IN_P10_EDGE, -1, 6, CS_CODE, 20, 10);
+  endfunction
+
+  // Each clipped spectrum is then used by a correlation program.
+  function automatic void plan_code_clip();
+    add_code_chips("chips all 0", 0, 0);
+    add_corr("random, engine chips all 0", IN_RANDOM, 0, 0, CS_ENGINE, 0, 0);
+    add_code_chips("chips all 1", 1, 20);
+    add_corr("DC, engine chips all 1", IN_CONST, 6141, -6141, CS_ENGINE, 0, 0);
+    add_code_chips("chips alternating from 0", 2, 0);
+    add_corr("alternating, engine chips", IN_ALTERNATING, -8685, 0, CS_ENGINE, 0, 10);
+    add_code_chips("chips alternating from 1", 3, 40);
+    add_corr("random, engine chips from 1", IN_RANDOM, 0, 0, CS_ENGINE, 0, 0);
+    add_code("PRN 6 after the patterns", 6, 0);
+    add_corr("replay, engine PRN 6", IN_REPLAY, 0, 0, CS_ENGINE, 6, 0);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1114,12 +1186,14 @@ module tb_ga_fft;
     repeat (5) @(posedge clk);
 
     case (test_name)
-      "fft_corr":    plan_corr();
-      "fft_code":    plan_code();
-      "fft_inverse": plan_inverse();
-      "fft_cycles":  plan_cycles();
-      "fft_abort":   plan_abort();
-      default:       report($sformatf("unknown test %s", test_name));
+      "fft_corr":      plan_corr();
+      "fft_code":      plan_code();
+      "fft_inverse":   plan_inverse();
+      "fft_cycles":    plan_cycles();
+      "fft_abort":     plan_abort();
+      "fft_p10_shift": plan_p10_shift();
+      "fft_code_clip": plan_code_clip();
+      default:         report($sformatf("unknown test %s", test_name));
     endcase
     run_plan();
     repeat (10) @(posedge clk);

@@ -892,3 +892,63 @@ int ga_model_job(ga_model *m, int mode, int g2_init, uint32_t centre,
   res->status = GA_ST_OK;
   return res->status;
 }
+
+/* =============================================================================
+ * Code program on given chips
+ * ============================================================================= */
+/* The code program of 5.3 on any chip sequence, for engine tests that drive
+   the code stream directly. It counts the clipped components, because the
+   clip cannot be told from the stored spectrum. */
+int ga_code_program_bits(const uint8_t bits[GA_N], ga_point cs[GA_N],
+                         ga_point (*passes)[GA_N], int *shifts, int *clips)
+{
+  static ga_point d[GA_N];
+  uint32_t max;
+  int32_t  sum[4];
+  int      total = 0, clipped = 0;
+  int      s, n, j, k, sh;
+
+  tables_init();
+
+  /* load */
+  for (n = 0; n < GA_N; n++) {
+    d[n].re = bits[n] ? -8191 : 8191;
+    d[n].im = 0;
+  }
+  max = max_abs(d);
+  record_pass(passes, shifts, GA_PASS_CODE_LOAD, d, 0);
+
+  /* forward stages 1 to 10 */
+  for (s = 1; s <= 10; s++) {
+    sh = clamp_shift(bits_of(max) - 13, 2);
+    shift_all(d, sh);
+    forward_stage(d, s);
+    max    = max_abs(d);
+    total += sh;
+    record_pass(passes, shifts, GA_PASS_CODE_LOAD + s, d, sh);
+  }
+
+  /* stage 11, clip and conjugate */
+  sh = clamp_shift(bits_of(max) - 10, 6);
+  shift_all(d, sh);
+  for (j = 0; j < GA_N / 2; j++) {
+    ga_point a = d[2 * j], b = d[2 * j + 1];
+    sum[0] = a.re + b.re;
+    sum[1] = a.im + b.im;
+    sum[2] = a.re - b.re;
+    sum[3] = a.im - b.im;
+    for (k = 0; k < 4; k++)
+      clipped += clip2047(sum[k]) != sum[k];
+    d[2 * j].re     = clip2047(sum[0]);
+    d[2 * j].im     = -clip2047(sum[1]);
+    d[2 * j + 1].re = clip2047(sum[2]);
+    d[2 * j + 1].im = -clip2047(sum[3]);
+  }
+  total += sh;
+  record_pass(passes, shifts, GA_PASS_CODE_LAST, d, sh);
+
+  memcpy(cs, d, sizeof(d));
+  if (clips)
+    *clips = clipped;
+  return total;
+}

@@ -129,6 +129,8 @@ int  ga_model_job(ga_model *m, int mode, int g2_init, uint32_t centre,
 void ga_replay_exact(const ga_model *m, uint32_t freq, int ms, ga_point x[GA_N]);
 int  ga_code_program(int g2_init, ga_point cs[GA_N],
                      ga_point (*passes)[GA_N], int *shifts);
+int  ga_code_program_bits(const uint8_t bits[GA_N], ga_point cs[GA_N],
+                          ga_point (*passes)[GA_N], int *shifts, int *clips);
 int  ga_corr_program(const ga_point in[GA_N], const ga_point cs[GA_N],
                      ga_point out[GA_N], ga_point (*passes)[GA_N], int *shifts);
 int  ga_mag_exact(ga_point z);

@@ -315,6 +315,74 @@ int ga_mdl_code_exp(void)
 }
 
 /* =============================================================================
+ * Code program on chips set one by one
+ * ============================================================================= */
+static uint8_t chip_bits[GA_N];
+
+void ga_mdl_code_chip_set(int n, int bit)
+{
+  if (n >= 0 && n < GA_N)
+    chip_bits[n] = bit ? 1 : 0;
+}
+
+int ga_mdl_code_program_chips(void)
+{
+  ga_model *m = mdl();
+  int       clips, pass;
+
+  m->cs_exp = ga_code_program_bits(chip_bits, m->cs, m->pass_out, m->pass_shift, &clips);
+  for (pass = GA_PASS_CODE_LOAD; pass <= GA_PASS_CODE_LAST; pass++)
+    m->pass_valid[pass] = 1;
+  return clips;
+}
+
+/* =============================================================================
+ * Peak search on accumulator words set one by one
+ * ============================================================================= */
+static uint32_t peak_acc[GA_BIN_MAX][GA_N];
+static int      peak_exp[GA_BIN_MAX];
+
+void ga_mdl_peak_word(int bin, int n, int word)
+{
+  if (bin >= 0 && bin < GA_BIN_MAX && n >= 0 && n < GA_N)
+    peak_acc[bin][n] = (uint32_t)word & 0x3ffffu;
+}
+
+void ga_mdl_peak_exp(int bin, int exp)
+{
+  if (bin >= 0 && bin < GA_BIN_MAX)
+    peak_exp[bin] = exp;
+}
+
+/* Best bin and detection as a bit-exact job takes them from its bins */
+void ga_mdl_peak_search(int bins, int thresh, int *detect, int *bin, int *phase,
+                        int *peak1, int *peak2, int *exp)
+{
+  ga_bin_result r[GA_BIN_MAX];
+  int           k, best = 0;
+
+  if (bins < 1 || bins > GA_BIN_MAX) {
+    *detect = *bin = *phase = *peak1 = *peak2 = *exp = -1;
+    return;
+  }
+  for (k = 0; k < bins; k++) {
+    ga_scan_exact(peak_acc[k], &r[k]);
+    r[k].exp = peak_exp[k];
+    if (k > 0 && ga_peak_greater((uint32_t)r[k].peak1, r[k].exp,
+                                 (uint32_t)r[best].peak1, r[best].exp))
+      best = k;
+  }
+  thresh &= 0xff;
+  *detect = r[best].peak1 != 0 &&
+            16u * (uint32_t)r[best].peak1 >= (uint32_t)thresh * (uint32_t)r[best].peak2;
+  *bin    = best;
+  *phase  = r[best].phase;
+  *peak1  = r[best].peak1;
+  *peak2  = r[best].peak2;
+  *exp    = r[best].exp;
+}
+
+/* =============================================================================
  * Model checks
  * ============================================================================= */
 int ga_mdl_overflows(void)

@@ -79,3 +79,11 @@ import "DPI-C" function int ga_mdl_fft_point(
 import "DPI-C" function int ga_mdl_fft_exp();
 import "DPI-C" function int ga_mdl_code_cs(input int p);
 import "DPI-C" function int ga_mdl_code_exp();
+
+// Code program on a chip sequence set sample by sample, for a code stream
+// driven directly. It returns the number of clipped components.
+import "DPI-C" function void ga_mdl_code_chip_set(
+  input int n,
+  input int bit_value
+);
+import "DPI-C" function int ga_mdl_code_program_chips();

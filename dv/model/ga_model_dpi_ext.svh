@@ -71,6 +71,29 @@ import "DPI-C" function void ga_mdl_corr_real_point(
 );
 
 // -----------------------------------------------------------------------------
+// Peak search on given accumulator words
+// -----------------------------------------------------------------------------
+import "DPI-C" function void ga_mdl_peak_word(
+  input int bin,
+  input int n,
+  input int word
+);
+import "DPI-C" function void ga_mdl_peak_exp(
+  input int bin,
+  input int exp
+);
+import "DPI-C" function void ga_mdl_peak_search(
+  input  int bin_count,
+  input  int thresh,
+  output int detect,
+  output int bin,
+  output int phase,
+  output int peak1,
+  output int peak2,
+  output int exp
+);
+
+// -----------------------------------------------------------------------------
 // Model health
 // -----------------------------------------------------------------------------
 import "DPI-C" function int ga_mdl_overflows();

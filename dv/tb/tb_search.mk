@@ -43,12 +43,12 @@ endef
 # top_sweep4 runs four instances for about eight million cycles and is kept
 # out of the default run; top_sweep4_ci measures the same budget on one.
 TESTS       += top_sweep4_ci top_four_same top_corner_signal top_corner_levels top_bins_1ms \
-               top_bins_8ms top_acc_words top_peak_ties
+               top_bins_8ms top_acc_words top_peak_ties top_thresh_edge
 TESTS_LONG  += top_sweep4
 
 .PHONY: test-top_sweep4_ci test-top_sweep4 test-top_four_same test-top_corner_signal \
         test-top_corner_levels test-top_bins_1ms test-top_bins_8ms test-top_acc_words \
-        test-top_peak_ties
+        test-top_peak_ties test-top_thresh_edge
 
 test-top_sweep4_ci: $(TB_BIN)
 	$(call tb_run,top_sweep4_ci,911,1)
@@ -77,10 +77,13 @@ test-top_acc_words: $(TB_BIN)
 test-top_peak_ties: $(TB_BIN)
 	$(call tb_run,top_peak_ties,919,1)
 
+test-top_thresh_edge: $(TB_BIN)
+	$(call tb_run,top_thresh_edge,920,1)
+
 # Build steps, used by the mutant runner
 build-top_sweep4 build-top_four_same: $(TB4_BIN)
 	@true
 
 build-top_sweep4_ci build-top_corner_signal build-top_corner_levels build-top_bins_1ms \
-build-top_bins_8ms build-top_acc_words build-top_peak_ties: $(TB_BIN)
+build-top_bins_8ms build-top_acc_words build-top_peak_ties build-top_thresh_edge: $(TB_BIN)
 	@true

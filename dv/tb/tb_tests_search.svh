@@ -35,6 +35,8 @@ class tb_tests_search extends tb_tests;
   localparam integer TIE_SETUP      = 400_000;
   localparam integer TIE_JOB_SETUP  = 20_000;
   localparam integer TIE_JOB_LIMIT  = 300_000;
+  localparam integer EDGE_K_MAX     = 1027;
+  localparam integer EDGE_OTHER     = 64;
   localparam real    IF_HZ          = 2.5e5;
   localparam real    CN0_SEARCH     = 48.0;
   localparam real    SATURATE_SIGMA = 1.0e12;
@@ -1292,6 +1294,200 @@ class tb_tests_search extends tb_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // top_thresh_edge
+  // ---------------------------------------------------------------------------
+  // The ratio test at both ends of THRESH on accumulator words written
+  // through the backdoor, as in top_peak_ties. The edge bin holds peak1 =
+  // 255 k + step and peak2 = 16 k, so 16 peak1 - 255 peak2 = 16 step. Other
+  // bins stay below peak1 / EDGE_OTHER, which keeps the edge bin best for
+  // exponents up to 5 apart. The expected result is the model's peak search
+  // on the same words and exponents.
+  typedef enum int {
+    EDGE_RATIO,
+    EDGE_LONE,
+    EDGE_TWIN,
+    EDGE_ZERO
+  } edge_shape_e;
+
+  typedef struct {
+    string       name;
+    int          thresh;
+    int          bin_count;
+    int          len;
+    int          edge_bin;
+    edge_shape_e shape;
+    int          k;
+    int          step;
+    bit          detect;
+  } edge_job_t;
+
+  edge_job_t edge_jobs[$];
+
+  function void edge_add(string name, int thresh, int bin_count, int len, int edge_bin,
+                         edge_shape_e shape, int k, int step, bit detect);
+    edge_job_t job;
+    job.name = name;
+    job.thresh = thresh;
+    job.bin_count = bin_count;
+    job.len = len;
+    job.edge_bin = edge_bin;
+    job.shape = shape;
+    job.k = k;
+    job.step = step;
+    job.detect = detect;
+    edge_jobs.push_back(job);
+  endfunction
+
+  // Words of one bin in tie_words, and the same words and exponent in the
+  // model
+  function void edge_fill(edge_job_t job, int bin, int exponent, int peak_top);
+    int peak1 = 255 * job.k + job.step;
+    int peak2 = 16 * job.k;
+    int phase1 = rng.range(0, TIE_WORDS - 1);
+    int place2 = rng.range(0, TIE_WORDS - 1);
+    int low;
+
+    while (tie_distance(place2, phase1) <= TIE_EXCL) place2 = rng.range(0, TIE_WORDS - 1);
+    if (bin != job.edge_bin) begin
+      low = peak_top / EDGE_OTHER;
+      for (int n = 0; n < TIE_WORDS; n++) tie_words[bin][n] = rng.range(0, low);
+    end else begin
+      case (job.shape)
+        EDGE_ZERO: begin
+          peak1 = 0;
+          peak2 = 0;
+        end
+        EDGE_LONE: peak2 = 0;
+        EDGE_TWIN: peak2 = peak1;
+        default:   ;
+      endcase
+      for (int n = 0; n < TIE_WORDS; n++) tie_words[bin][n] = peak2 > 0 ? rng.range(0, peak2 - 1) : 0;
+
+      // inside the exclusion, above peak2
+      for (int d = -TIE_EXCL; d <= TIE_EXCL; d++) begin
+        if (d != 0 && peak1 > peak2 + 1)
+          tie_words[bin][(phase1+d+TIE_WORDS)%TIE_WORDS] = rng.range(peak2 + 1, peak1 - 1);
+      end
+      tie_words[bin][place2] = peak2;
+      tie_words[bin][phase1] = peak1;
+    end
+
+    for (int n = 0; n < TIE_WORDS; n++) ga_mdl_peak_word(bin, n, tie_words[bin][n]);
+    ga_mdl_peak_exp(bin, exponent);
+  endfunction
+
+  task edge_job_run(edge_job_t job);
+    job_t push = job_new(tie_sat.prn, 32'd0, job.bin_count, job.len, job.thresh, 1'b0);
+    int pulses = 0;
+    int exponent;
+    int peak_top = 255 * job.k + job.step;
+    longint start;
+    longint tag;
+    res_t res;
+    bit err;
+    int m_detect, m_bin, m_phase, m_peak1, m_peak2, m_exp;
+
+    reg_write(GA_REG_IRQ_STATUS, IRQ_RESULT_BIT);
+    job_stage(push);
+    apb_write(GA_REG_JOB_PUSH, rng.next(), err);
+    check(!err, {job.name, " push was refused"});
+
+    // rewrite each bin once its last millisecond is in
+    start = cycle;
+    while (!irq) begin
+      @(negedge clk);
+      if (`TB_DUT.acc_p20_done) begin
+        if (pulses % job.len == job.len - 1 && pulses < job.bin_count * job.len) begin
+          exponent = int'(`TB_DUT.u_corr_acc.acc_exp);
+          edge_fill(job, pulses / job.len, exponent, peak_top);
+          tie_write(pulses / job.len, job.name);
+        end
+        pulses++;
+      end
+      if (cycle - start > TIE_JOB_LIMIT) begin
+        error_count++;
+        $display("ERROR  cycle %0d  %s: no result within %0d cycles", cycle, job.name,
+                 TIE_JOB_LIMIT);
+        finish_test();
+      end
+    end
+    check_eq({job.name, " accumulator passes"}, pulses, job.bin_count * job.len);
+    result_read(res);
+    tag = {res.tag_hi[15:0], res.tag_lo};
+
+    // the model is at the corner the job was built for
+    ga_mdl_peak_search(job.bin_count, job.thresh, m_detect, m_bin, m_phase, m_peak1, m_peak2,
+                       m_exp);
+    check_eq({job.name, " model BIN against the edge bin"}, m_bin, job.edge_bin);
+    check_eq({job.name, " model DETECT against the case"}, m_detect, job.detect);
+    if (job.shape == EDGE_RATIO)
+      check_eq({job.name, " model 16 PEAK1 - 255 PEAK2"},
+               16 * longint'(m_peak1) - 255 * longint'(m_peak2), 16 * job.step);
+
+    $display("RESULT %s  detect %0d  bin %0d  phase %0d  peak1 %0d  peak2 %0d  exp %0d", job.name,
+             res.info[2], res.info[21:16], res.phase[10:0], res.peak1[17:0], res.peak2[17:0],
+             res.info[30:24]);
+    $display("MODEL  %s  detect %0d  bin %0d  phase %0d  peak1 %0d  peak2 %0d  exp %0d", job.name,
+             m_detect, m_bin, m_phase, m_peak1, m_peak2, m_exp);
+    check_eq({job.name, " status"}, res.info[1:0], GA_ST_OK);
+    check_eq({job.name, " PRN"}, res.info[15:8], tie_sat.prn);
+    check_eq({job.name, " DETECT"}, res.info[2], m_detect);
+    check_eq({job.name, " BIN"}, res.info[21:16], m_bin);
+    check_eq({job.name, " PHASE"}, res.phase, m_phase);
+    check_eq({job.name, " PEAK1"}, res.peak1, m_peak1);
+    check_eq({job.name, " PEAK2"}, res.peak2, m_peak2);
+    check_eq({job.name, " EXP"}, res.info[30:24], m_exp);
+    check_eq({job.name, " reserved bits of RES_INFO"}, res.info & 32'h80C0_00F8, 0);
+    check_eq({job.name, " tag of the reused capture"}, tag, sb_cap_tag);
+    result_pop();
+  endtask
+
+  task test_thresh_edge();
+    longint cycles = 0;
+    int k = rng.range(16, EDGE_K_MAX - 16);
+
+    // THRESH 255, one bin
+    edge_add("255, equal", THRESH_MAX, 1, 1, 0, EDGE_RATIO, k, 0, 1'b1);
+    edge_add("255, one above", THRESH_MAX, 1, 1, 0, EDGE_RATIO, k + 1, 1, 1'b1);
+    edge_add("255, one below", THRESH_MAX, 1, 1, 0, EDGE_RATIO, k + 2, -1, 1'b0);
+
+    // THRESH 255, word range ends, several bins
+    edge_add("255, equal, largest words", THRESH_MAX, 3, 1, 1, EDGE_RATIO, EDGE_K_MAX, 0, 1'b1);
+    edge_add("255, one above, largest words", THRESH_MAX, 2, 1, 0, EDGE_RATIO, EDGE_K_MAX, 1,
+             1'b1);
+    edge_add("255, one below, smallest words", THRESH_MAX, 2, 1, 0, EDGE_RATIO, 1, -1, 1'b0);
+    edge_add("255, equal, smallest words", THRESH_MAX, 3, 2, 2, EDGE_RATIO, 1, 0, 1'b1);
+    edge_add("255, one below, 2 ms", THRESH_MAX, 3, 2, 2, EDGE_RATIO, EDGE_K_MAX - 1, -1, 1'b0);
+    edge_add("255, peak2 zero", THRESH_MAX, 1, 1, 0, EDGE_LONE, k, 0, 1'b1);
+    edge_add("255, all words zero", THRESH_MAX, 1, 1, 0, EDGE_ZERO, k, 0, 1'b0);
+
+    // THRESH 0
+    edge_add("0, peak2 equal to peak1", 0, 2, 1, 1, EDGE_TWIN, k, 0, 1'b1);
+    edge_add("0, one below at 255", 0, 1, 1, 0, EDGE_RATIO, k, -1, 1'b1);
+    edge_add("0, all words zero", 0, 1, 1, 0, EDGE_ZERO, k, 0, 1'b0);
+
+    foreach (edge_jobs[i])
+      cycles += TIE_JOB_SETUP + edge_jobs[i].bin_count * edge_jobs[i].len * CELL_BUDGET;
+    cycle_limit = TIE_SETUP + cycles;
+
+    signal_begin(int'(test_seed), IF_HZ, 1.0);
+    tie_sat = sat_make(rng.range(1, 32), 1500.0, real'(rng.range(0, 2047)) + 0.5, TIE_CN0);
+    sat_add(tie_sat);
+    fe_mode = FE_NOMINAL;
+    reset_dut(5);
+    fe_program(if_step(IF_HZ), 32'd0, GA_DEC_STEP_RST, {22'd0, GA_QTHR_RST});
+    reg_write(GA_REG_IRQ_ENABLE, IRQ_RESULT_BIT);
+
+    // one capture for every job
+    job_push(sat_job(tie_sat, 1, TIE_CAP_LEN, THRESH_NORMAL, 1'b1, 0));
+    results_collect(1, 500_000);
+    fe_mode = FE_OFF;
+
+    foreach (edge_jobs[i]) edge_job_run(edge_jobs[i]);
+    status_expect("at the end", status_word(0, 1, TIE_CAP_LEN, 0, 0));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
   virtual task run(string name);
@@ -1305,6 +1501,7 @@ class tb_tests_search extends tb_tests;
       "top_bins_8ms": test_bins(GA_CAP_MS_MAX);
       "top_acc_words": test_acc_words();
       "top_peak_ties": test_peak_ties();
+      "top_thresh_edge": test_thresh_edge();
       default: super.run(name);
     endcase
   endtask
