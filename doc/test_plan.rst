@@ -487,16 +487,17 @@ The items below are outside the measurement or thinly covered.
   bit-exact code program for all 1,024 values. None clips, and the largest
   stored component is 1,711 against the limit of 2,047. fft_code_clip
   reaches the clip with chip sequences driven on the code stream of
-  ga_fft, on real components only. No chip sequence tried clips an
-  imaginary component.
+  ga_fft, on real components only. No test clips an imaginary component.
 * The P10 shift of 3 is reached only in fft_p10_shift, with crafted replay
-  points. Plain stages keep the P9 inputs within 8,192, so the shift
-  needs two stage 9 outputs of exactly 16,383 in magnitude in one stage 10
-  butterfly, and none above. No top-level test produces this, and whether
-  any capture and carrier word can was not searched.
+  points. Stage 10 only adds, subtracts and turns by a quarter, and after
+  the P9 shift no component exceeds 8,192. The shift therefore needs two
+  stage 9 outputs of exactly 16,383 in magnitude in one stage 10
+  butterfly, with no stage 9 output above 16,383. No top-level test
+  produces this, and whether any capture and carrier word can was not
+  searched.
 * A detection at THRESH 255 is reached only with accumulator words written
-  through the backdoor (top_thresh_edge), because C/A signals never give a
-  first-to-second peak ratio of 15.94.
+  through the backdoor (top_thresh_edge), because no C/A signal of the
+  tests gives a first-to-second peak ratio of 15.94.
 * c_abort_in_abort is hit on one cycle of top_abort_push, c_abort_scan
   and c_abort_meets_result on two cycles of top_abort, and
   c_fe_write_in_capture on two cycles of top_sample_rates. Each rests on
