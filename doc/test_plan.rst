@@ -78,6 +78,8 @@ target                 action
                        ``TESTS``
 ``make mutants``       deliberate test bugs applied to copies of the tree,
                        each run against its test, not in ``TESTS``
+``make gl``            gate-level tests of the synthesized netlist, section
+                       3.7, not in ``TESTS``
 =====================  =====================================================
 
 3 Tests
@@ -239,6 +241,38 @@ accept-loss           2,560 captures at 30 dB-Hz, 8 ms and three bins, the
 accept-sweep          1,000 model trials per setting of the replay table and
                       the code spectrum width
 ====================  ========================================================
+
+3.7 Gate-level tests
+--------------------
+
+The netlist of ``make synth`` is simulated in Icarus Verilog 13 with the
+standard-cell and SRAM macro models of the PDK, read without their specify
+blocks. The testbench ``dv/gl/tb_gl.sv`` drives the ports itself. Every flop
+and RAM word starts at X and no value is forced. ``make gl`` synthesizes
+the netlist when it is missing or older than the RTL, then runs the tests
+below. A test fails on a mismatch, an unknown output, a missing input file
+or its cycle watchdog, and passes when it prints its ``GL PASS`` line.
+
+====================  ========================================================
+test                  contents
+====================  ========================================================
+gl_reset_x            power-on reset from X with an access phase held through
+                      it, pready and irq low in reset, pready, pslverr and
+                      irq known in every cycle after the release, a read of
+                      ID and after a second reset a write of IRQ_ENABLE in
+                      the first cycle out of reset, and the reset value of
+                      every readable register with the result RAM still X
+gl_single_bin         the job of top_single_bin at seed 101 with the same
+                      satellite, port samples and sample counter, the time
+                      tag against the push, every result register against
+                      the model, STATUS and IRQ_STATUS before and after the
+                      pop
+====================  ========================================================
+
+The expected results are written by ``dv/gl/gl_expect.c``, which is built
+on the reference model. It writes the port samples and the model's result
+for each of the first 256 samples as the capture start, and the test takes
+the entry of the time tag that the block reports.
 
 4 Cover points
 ==============
