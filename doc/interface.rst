@@ -63,6 +63,11 @@ read of a ``RES_*`` register, which can insert up to 4 wait states.
 Accesses must be 32-bit and word aligned. An address with
 ``paddr[1:0] != 0`` is treated as unmapped.
 
+A write takes effect on the clock edge that ends its last access cycle,
+and that cycle is the cycle of the write in sections 4.4 to 4.6. A read
+returns the state at the start of the cycle in which it completes, so an
+event or a result write on that same cycle is seen by the next read.
+
 2.4 Reset
 ---------
 
@@ -73,8 +78,9 @@ so no port accepts a transfer. Reset clears every register to its reset
 value, empties the job queue and the result FIFO, stops any job and marks
 the capture invalid. RAM contents are not cleared and are never used
 before they are written again. An APB access whose setup phase falls on
-the first cycle after the release completes without wait states, and a
-sample on that cycle is accepted by a capture that is running.
+the first cycle after the release completes without wait states. A sample
+on that cycle is ignored like any sample outside a capture, because reset
+leaves no job to run.
 
 3 Registers
 ===========
@@ -119,6 +125,9 @@ The fields of the registers are given below.
 ==========  =======  ===========  ============================================
 register    bits     field        description
 ==========  =======  ===========  ============================================
+ID          31:16    BLOCK        block code, 0x4741
+ID          15:8     MAJOR        major version, 1
+ID          7:0      MINOR        minor version, 0
 CTRL        0        ABORT        1 requests an abort, 0 has no effect
 STATUS      0        BUSY         a job has been taken and has no result yet
 STATUS      1        ABORT_BUSY   an abort is in progress
@@ -168,10 +177,12 @@ writes any value to ``JOB_PUSH``. The staging registers keep their values,
 so a series of similar jobs needs only the changed fields. A push is
 accepted when all of the conditions below hold.
 
-* ``BINS`` is 1 to 41 and ``LEN`` is 1 to 8.
-* The queue holds fewer than 8 jobs.
+* ``BINS`` is 1 to 41 and ``LEN`` is 1 to 8. Every other field may take
+  any value.
+* The queue holds fewer than 8 jobs at the start of the cycle of the push.
 * Queued jobs, the running job and stored results number fewer than 16.
-* No abort is in progress.
+* No abort is in progress, so ``STATUS.ABORT_BUSY`` would read low on the
+  cycle of the push.
 
 A refused push ends with ``pslverr`` high, changes nothing else and sets
 ``IRQ_STATUS.JOB_ERR``. Every accepted job holds a result slot, so the
@@ -232,6 +243,15 @@ cycles from the write. An abort during a capture
 leaves no valid capture. An abort at any other time keeps the capture.
 An abort with no job running and an empty queue only sets ``ABORT_DONE``.
 
+The abort acts on the cycle after the write, the first cycle of
+``ABORT_BUSY``. A job taken before that cycle is the running job, and a
+job that would be taken on it stays queued. A result is kept as computed
+when its write to the FIFO has begun by that cycle, which is the case
+exactly when ``STATUS.RESULTS`` counts it by the second cycle after the
+one the abort acts on. Its job then no longer counts as running. A job that ends at once with
+NO_CAPTURE can end this way even when it was taken on the cycle of the
+write.
+
 4.5 Interrupt
 -------------
 
@@ -249,22 +269,27 @@ given below.
 ================================================  ==========================
 meeting                                           outcome
 ================================================  ==========================
-push on the cycle the engine takes a job          both take effect, the
-                                                  credit counts stay exact
-abort on the cycle the engine takes a job         the taken job is aborted
+push on the cycle the engine takes a job          both take effect and the
+                                                  credit counts stay exact,
+                                                  but a full queue is
+                                                  counted before the take,
+                                                  so that push is refused
+CTRL write on the cycle the engine takes a job    the taken job is the
+                                                  running job, see 4.4
 abort while a result is being written             that result is kept as
                                                   computed, later jobs are
-                                                  ABORTED
+                                                  ABORTED, see 4.4
 abort written during an abort                     no further effect
 push during an abort                              refused, see 4.3
 result write and a ``RES_*`` read                 the write goes first, the
                                                   read waits and returns the
-                                                  head as it then stands
+                                                  head as it stood at the
+                                                  start of its last cycle
 ``RES_POP`` and a result write on one cycle       both take effect if
                                                   the FIFO held a result,
                                                   else the pop is refused
 ``IRQ_STATUS`` clear and its event on one cycle   the bit stays set
 front end register write during a capture         used by the next capture
-abort on the cycle a job would be taken           the job stays queued and
+abort acting on the cycle a job would be taken    the job stays queued and
                                                   ends ABORTED
 ================================================  ==========================

@@ -135,18 +135,23 @@ top_regs              reset values, read-write masks, unmapped, unaligned and
                       out of reset, reset during an access
 top_regs_header       every constant of ``sw/include/ga_acq_regs.h`` against
                       ``ga_defs.vh`` and the tables of interface.rst, then
-                      reset values, fields, interrupt causes, STATUS fields
-                      and a search decoded through the header
+                      reset values, the ID fields (block code and version),
+                      fields, interrupt causes, STATUS fields and a search
+                      decoded through the header
 top_queue             eight jobs queued behind a waiting capture, credit
                       refusal with results left unread, back-to-back pushes
                       and pops, result order, head reads while results are
-                      written, RESULT cleared around the result write
+                      written, each RES_INFO read judged against the cycle
+                      of the result write, a push swept across the take out
+                      of a full queue, RESULT cleared around the result
+                      write
 top_meetings          result write against RES_INFO reads and against
                       RES_POP, pushes against the engine taking a job,
                       credit of exactly 16
 top_apb_random        600,000 cycles of random pushes, pops, reads, writes,
                       clears, unmapped accesses and aborts against a
                       shadow of every register and count
+top_apb_random_2      top_apb_random on a second seed
 ====================  ========================================================
 
 3.4 Abort and reset
@@ -163,9 +168,17 @@ top_abort             abort when idle, during a capture, in the code
                       the abort bound and a clean job afterwards
 top_abort_push        pushes and a second abort during an abort, judged
                       cycle by cycle
+top_abort_units       abort in a capture, the code load pass, code stages
+                      1, 6 and 11, P0, P1, P5, P9, P10, P11, P15, P19, P20,
+                      a peak scan and the second bin, each told from the
+                      unit handshakes of section 9 of the design
+                      specification, then the abort swept across a result
+                      write and across the take of a job, every outcome
+                      against the rule of interface.rst section 4.4
 top_reset             reset at random points inside a cycle, during a
                       capture, a transform, an abort and with queued jobs
-                      and irq high, then a restart
+                      and irq high, samples on every cycle through a reset
+                      and its release, then a restart
 top_reset_midjob      reset during a capture and during a search, then jobs
                       that must see no capture and compute from fresh data
 ====================  ========================================================

@@ -269,6 +269,188 @@ class tb_tests_control extends tb_tests_search;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Unit watch
+  // ---------------------------------------------------------------------------
+  // The unit handshakes named in section 9 of the design specification are
+  // read through the hierarchy, to tell which pass or unit an abort request
+  // met and on which cycle each result was offered and written. Nothing is
+  // driven through them, and no expected result value comes from them.
+  // verilog_format: off
+  localparam integer MEET_CAPTURE    = 0;
+  localparam integer MEET_CODE_LOAD  = 1;
+  localparam integer MEET_CODE_STAGE = 2;
+  localparam integer MEET_P0         = 3;
+  localparam integer MEET_FORWARD    = 4;
+  localparam integer MEET_PRODUCT    = 5;
+  localparam integer MEET_INVERSE    = 6;
+  localparam integer MEET_OUTPUT     = 7;
+  localparam integer MEET_SCAN       = 8;
+  localparam integer MEET_RESULT     = 9;
+  localparam integer MEET_TAKE       = 10;
+  localparam integer MEET_WOULD_TAKE = 11;
+  localparam integer MEET_KINDS      = 12;
+  localparam integer PASS_CODE_LOAD  = 32;
+  localparam integer PASS_PRODUCT    = 10;
+  localparam integer PASS_OUTPUT     = 20;
+  localparam integer PASS_SETTLE     = 200;
+
+  bit     watch_on        = 1'b0;
+  int     watch_pass      = -1;
+  longint watch_pass_at   = 0;
+  int     watch_outputs   = 0;
+  longint watch_scan_at   = -1;
+  longint watch_cap_at    = -1;
+  bit     watch_offer_open = 1'b0;
+  bit     watch_running   = 1'b0;
+  bit     watch_scanning  = 1'b0;
+  longint ctrl_at         = -1;
+  int     ctrl_mask       = 0;
+  longint watch_offers    [$];
+  longint watch_writes    [$];
+  longint watch_takes     [$];
+  longint meet_at         [$];
+  longint meet_ctrl       [$];
+  int     meet_mask       [$];
+  string  meet_text       [$];
+  int     meet_total      [MEET_KINDS];
+  // verilog_format: on
+
+  function string pass_label(int pass);
+    if (pass == PASS_CODE_LOAD) return "code load";
+    if (pass > PASS_CODE_LOAD) return $sformatf("code stage %0d", pass - PASS_CODE_LOAD);
+    return $sformatf("P%0d", pass);
+  endfunction
+
+  function string meet_label(int kind);
+    case (kind)
+      MEET_CAPTURE:    return "capture";
+      MEET_CODE_LOAD:  return "code load pass";
+      MEET_CODE_STAGE: return "code stage pass";
+      MEET_P0:         return "P0";
+      MEET_FORWARD:    return "P1 to P9";
+      MEET_PRODUCT:    return "P10";
+      MEET_INVERSE:    return "P11 to P19";
+      MEET_OUTPUT:     return "P20";
+      MEET_SCAN:       return "peak scan";
+      MEET_RESULT:     return "OK result offered";
+      MEET_TAKE:       return "job taken";
+      default:         return "job about to be taken";
+    endcase
+  endfunction
+
+  // What an abort request on this cycle meets, before this cycle's pulses
+  // move the watch on. A take is judged on the cycle of the CTRL write.
+  function int meet_now(int from_ctrl, output string text);
+    int mask = from_ctrl;
+    int kind;
+    text = "";
+    if (`TB_DUT.cap_fe_run) mask |= 1 << MEET_CAPTURE;
+    if (`TB_DUT.fft_busy && watch_pass >= 0) begin
+      if (watch_pass == PASS_CODE_LOAD) kind = MEET_CODE_LOAD;
+      else if (watch_pass > PASS_CODE_LOAD) kind = MEET_CODE_STAGE;
+      else if (watch_pass == 0) kind = MEET_P0;
+      else if (watch_pass < PASS_PRODUCT) kind = MEET_FORWARD;
+      else if (watch_pass == PASS_PRODUCT) kind = MEET_PRODUCT;
+      else if (watch_pass < PASS_OUTPUT) kind = MEET_INVERSE;
+      else kind = MEET_OUTPUT;
+      mask |= 1 << kind;
+      text = {" ", pass_label(watch_pass)};
+    end
+    if (watch_scanning) mask |= 1 << MEET_SCAN;
+    if (`TB_DUT.seq_res_valid && `TB_DUT.seq_res_status == GA_ST_OK) mask |= 1 << MEET_RESULT;
+    if (`TB_DUT.job_valid && !`TB_DUT.seq_job_pop && !watch_running && !`TB_DUT.seq_abort_busy)
+      mask |= 1 << MEET_WOULD_TAKE;
+    for (int k = 0; k < MEET_KINDS; k++)
+    if (mask[k] && !(k >= MEET_CODE_LOAD && k <= MEET_OUTPUT))
+      text = {text, text == "" ? " " : ", ", meet_label(k)};
+    if (text == "") text = " nothing";
+    return mask;
+  endfunction
+
+  function void watch_sample();
+    int    mask;
+    string text;
+    if (!rst_n) begin
+      watch_pass = -1;
+      watch_scan_at = -1;
+      watch_cap_at = -1;
+      watch_offer_open = 1'b0;
+      watch_running = 1'b0;
+      watch_scanning = 1'b0;
+      return;
+    end
+
+    if (psel && penable && pready && pwrite && paddr == GA_REG_CTRL && pwdata[0]) begin
+      ctrl_at   = cycle;
+      ctrl_mask = `TB_DUT.seq_job_pop ? 1 << MEET_TAKE : 0;
+    end
+
+    if (`TB_DUT.reg_abort) begin
+      mask = meet_now(ctrl_mask, text);
+      ctrl_mask = 0;
+      meet_at.push_back(cycle);
+      meet_ctrl.push_back(ctrl_at);
+      meet_mask.push_back(mask);
+      meet_text.push_back(text);
+      for (int k = 0; k < MEET_KINDS; k++) if (mask[k]) meet_total[k]++;
+    end
+
+    if (`TB_DUT.seq_res_valid && !watch_offer_open) begin
+      watch_offers.push_back(cycle);
+      watch_offer_open = 1'b1;
+    end
+    if (`TB_DUT.seq_job_pop) begin
+      watch_takes.push_back(cycle);
+      watch_running = 1'b1;
+    end
+    if (`TB_DUT.seq_res_valid && `TB_DUT.regs_res_ready) begin
+      watch_writes.push_back(cycle);
+      watch_offer_open = 1'b0;
+      watch_running = 1'b0;
+    end
+
+    if (`TB_DUT.seq_fft_start) begin
+      watch_pass = `TB_DUT.seq_fft_code ? PASS_CODE_LOAD : 0;
+      watch_pass_at = cycle;
+    end else if (`TB_DUT.fft_pass_done) begin
+      if (`TB_DUT.fft_pass_id == PASS_OUTPUT) watch_outputs++;
+      watch_pass = int'(`TB_DUT.fft_pass_id) + 1;
+      watch_pass_at = cycle;
+    end
+    if (`TB_DUT.fft_done || `TB_DUT.seq_abort) watch_pass = -1;
+
+    if (`TB_DUT.seq_scan_start) begin
+      watch_scanning = 1'b1;
+      watch_scan_at  = cycle;
+    end
+    if (`TB_DUT.peak_done || `TB_DUT.seq_abort) begin
+      watch_scanning = 1'b0;
+      watch_scan_at  = -1;
+    end
+    if (`TB_DUT.cap_fe_run && watch_cap_at < 0) watch_cap_at = cycle;
+    if (!`TB_DUT.cap_fe_run) watch_cap_at = -1;
+  endfunction
+
+  task watch_start();
+    if (watch_on) return;
+    watch_on = 1'b1;
+    fork
+      forever begin
+        @(negedge clk);
+        watch_sample();
+      end
+    join_none
+  endtask
+
+  // Forgets offers and writes, with no job outstanding.
+  function void watch_clear();
+    watch_offers.delete();
+    watch_writes.delete();
+    watch_takes.delete();
+    watch_outputs = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Common set-up
   // ---------------------------------------------------------------------------
   sat_t sat;
@@ -720,6 +902,283 @@ class tb_tests_control extends tb_tests_search;
   endtask
 
   // ---------------------------------------------------------------------------
+  // top_abort_units
+  // ---------------------------------------------------------------------------
+  // Two writes with gap idle cycles between the access phase of the first
+  // and the setup phase of the second. Neither may wait.
+  task write_pair(logic [11:0] first_addr, logic [31:0] first_data, logic [11:0] second_addr,
+                  logic [31:0] second_data, int gap, output bit first_err, output bit second_err,
+                  output longint first_edge, output longint second_edge);
+    drive_edge();
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = first_addr;
+    pwdata = first_data;
+    drive_edge();
+    penable = 1'b1;
+    @(negedge clk);
+    check(pready, $sformatf("write to 0x%03h had a wait state", first_addr));
+    first_err   = pslverr;
+    first_edge  = cycle + 1;
+    apb_fe_next = fe_next;
+    apb_cycle   = cycle;
+
+    if (gap > 0) begin
+      drive_edge();
+      psel = 1'b0;
+      penable = 1'b0;
+      repeat (gap - 1) drive_edge();
+    end
+
+    drive_edge();
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = second_addr;
+    pwdata = second_data;
+    drive_edge();
+    penable = 1'b1;
+    @(negedge clk);
+    check(pready, $sformatf("write to 0x%03h had a wait state", second_addr));
+    second_err  = pslverr;
+    second_edge = cycle + 1;
+    drive_edge();
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // The abort acts on the cycle after the CTRL write. A result is kept when
+  // STATUS.RESULTS counts it by the second cycle after that one, and it is
+  // counted from the cycle after its FIFO write. Every other job ends
+  // ABORTED. Writes come in job order, so write k belongs to outstanding
+  // job k after a watch_clear with no job outstanding.
+  function void expect_from_writes(longint ctrl_cycle);
+    longint acts = ctrl_cycle + 1;
+    for (int i = 0; i < expect_q.size(); i++)
+    expect_q[i] = i < watch_writes.size() && watch_writes[i] + 1 <= acts + 2 ?
+        EXPECT_MODEL : EXPECT_ABORTED;
+  endfunction
+
+  function void meet_expect(string phase, int meets);
+    check_eq({"abort requests seen for the abort ", phase}, meet_at.size() - meets, 1);
+    if (meet_at.size() > meets) begin
+      check(meet_ctrl[meets] >= 0, {"no CTRL write seen for the abort ", phase});
+      expect_from_writes(meet_ctrl[meets]);
+    end
+  endfunction
+
+  task unit_wait(string phase, int kind, int pass, int outputs_before);
+    longint start = cycle;
+    bit     ready;
+    do begin
+      @(negedge clk);
+      case (kind)
+        MEET_CAPTURE: ready = watch_cap_at >= 0 && cycle - watch_cap_at >= 5 * PASS_SETTLE;
+        MEET_SCAN: ready = watch_scan_at >= 0 && cycle - watch_scan_at >= PASS_SETTLE;
+        default:
+        ready = `TB_DUT.fft_busy && watch_pass == pass && watch_outputs >= outputs_before &&
+            cycle - watch_pass_at >= PASS_SETTLE;
+      endcase
+      if (cycle - start > 300_000) begin
+        error_count++;
+        $display("ERROR  cycle %0d  %s not reached within 300000 cycles", cycle, phase);
+        finish_test();
+      end
+    end while (!ready);
+  endtask
+
+  // A reuse search, or a capture, with two jobs queued behind it, aborted
+  // inside the named pass or unit, then a job to show a clean restart.
+  task abort_unit(string phase, int kind, int pass, int bin_count, int outputs_before);
+    longint took;
+    int     meets = meet_at.size();
+    bit     capture = kind == MEET_CAPTURE;
+
+    watch_clear();
+    push(sat_search(bin_count, 1, capture), EXPECT_ABORTED);
+    push(quick_job(100, rng.range(1, 3), 1, 1'b0), EXPECT_ABORTED);
+    push(quick_job(101, rng.range(1, 3), 1, 1'b1), EXPECT_ABORTED);
+    unit_wait(phase, kind, pass, outputs_before);
+    abort_run(phase, 3, capture ? 0 : 1, capture ? 0 : 1, 1'b0, took);
+    meet_expect(phase, meets);
+    if (meet_at.size() > meets) begin
+      check(meet_mask[meets][kind], $sformatf(
+            "abort %s met%s, not the %s", phase, meet_text[meets], meet_label(kind)));
+      $display("UNITS  abort %-22s met%s", phase, meet_text[meets]);
+    end
+    drain(3, 1000);
+
+    if (capture) begin
+      sb_cap_valid = 1'b0;
+      push(quick_job(102, 1, 1, 1'b0), EXPECT_MODEL);
+      drain(1, 1000);
+      check_eq("status of a reuse job after an aborted capture", sb_seen[$].info[1:0],
+               GA_ST_NO_CAPTURE);
+      push(sat_search(1, 1, 1'b1), EXPECT_MODEL);
+      drain(1, 200_000);
+    end else begin
+      push(sat_search(1, 1, 1'b0), EXPECT_MODEL);
+      drain(1, 100_000);
+    end
+    scoreboard_empty({"after the abort ", phase});
+  endtask
+
+  // The abort request is swept across the offer of an OK result, with two
+  // jobs queued behind it. The offer decides each outcome.
+  task abort_offer_sweep(longint latency);
+    job_t job;
+    longint push_edge, took;
+    int meets, kept = 0, met = 0;
+
+    for (int delta = -8; delta <= 4; delta++) begin
+      string phase = $sformatf("offer %0d", delta);
+      meets = meet_at.size();
+      watch_clear();
+      job = sat_search(1, 1, 1'b0);
+      job_stage(job);
+      push_staged(job, EXPECT_EITHER);
+      push_edge = apb_cycle + 1;
+      push(quick_job(110, 1, 1, 1'b0), EXPECT_EITHER);
+      push(quick_job(111, 2, 1, 1'b0), EXPECT_EITHER);
+      at_cycle(push_edge + latency + delta - 3);
+      abort_run(phase, 3, 1'b1, 1, 1'b0, took);
+      meet_expect(phase, meets);
+      if (meet_at.size() > meets) begin
+        if (meet_mask[meets][MEET_RESULT]) met++;
+        $display("UNITS  abort %-22s met%s  first job %s  CTRL write %0d  request %0d", phase,
+                 meet_text[meets], expect_q[0] == EXPECT_MODEL ? "kept" : "aborted",
+                 meet_ctrl[meets], meet_at[meets]);
+      end
+      if (expect_q[0] == EXPECT_MODEL) kept++;
+      drain(3, 1000);
+      scoreboard_empty({"after the abort ", phase});
+    end
+    check(met > 0, "no abort request met an offered OK result");
+    check(kept > 0 && kept < 13, $sformatf("offer sweep kept %0d of 13 results", kept));
+  endtask
+
+  // A job without a capture ends at once, so a CTRL write gap idle cycles
+  // after its push meets it queued, taken, running or written.
+  task abort_take_sweep();
+    job_t job;
+    logic [31:0] value;
+    bit err_push, err_abort;
+    longint push_edge, abort_edge, done_at;
+    int meets;
+
+    for (int gap = 0; gap <= 8; gap++) begin
+      string phase = $sformatf("take gap %0d", gap);
+      meets = meet_at.size();
+      watch_clear();
+      job = no_capture_job(120 + gap);
+      job_stage(job);
+      write_pair(GA_REG_JOB_PUSH, rng.next(), GA_REG_CTRL, 32'd1, gap, err_push, err_abort,
+                 push_edge, abort_edge);
+      check(!err_push, {phase, ": push refused"});
+      check(!err_abort, {phase, ": CTRL write gave pslverr"});
+      if (!err_push) begin
+        job.fe_at_push = apb_fe_next;
+        sb_jobs.push_back(job);
+        expect_q.push_back(EXPECT_EITHER);
+      end
+
+      idle(GA_ABORT_BOUND + 8);
+      done_at = irq_first(abort_edge, cycle - 1);
+      check(done_at >= abort_edge && done_at - abort_edge <= GA_ABORT_BOUND, $sformatf(
+            "%s: ABORT_DONE %0d cycles after the CTRL write", phase, done_at - abort_edge));
+      reg_read(GA_REG_IRQ_STATUS, value);
+      check(value[GA_IRQ_ABORT], {phase, ": ABORT_DONE clear"});
+      reg_write(GA_REG_IRQ_STATUS, 32'h7);
+      status_expect({"after the abort ", phase}, status_word(0, 1, 1, 0, 1));
+
+      meet_expect(phase, meets);
+      if (gap == 8 && watch_writes.size() > 0)
+        $display(
+            "UNITS  NO_CAPTURE result written %0d cycles after the push edge",
+            watch_writes[0] - push_edge
+        );
+      if (meet_at.size() > meets)
+        $display(
+            "UNITS  abort %-22s met%s  job %s  CTRL write %0d  request %0d",
+            phase,
+            meet_text[meets],
+            expect_q[0] == EXPECT_MODEL ? "kept" : "aborted",
+            meet_ctrl[meets],
+            meet_at[meets]
+        );
+      drain(1, 1000);
+      scoreboard_empty({"after the abort ", phase});
+    end
+  endtask
+
+  task test_abort_units();
+    job_t job;
+    longint push_edge, latency;
+    int kinds[$];
+
+    setup(2.5e5, 3_000_000, FE_NOMINAL);
+    watch_start();
+    reg_write(GA_REG_IRQ_ENABLE, IRQ_ABORT_BIT);
+    push(sat_search(1, 1, 1'b1), EXPECT_MODEL);
+    drain(1, 200_000);
+
+    // every pass type, the capture and the scan
+    abort_unit("capture", MEET_CAPTURE, 0, 1, 0);
+    abort_unit("code load", MEET_CODE_LOAD, PASS_CODE_LOAD, 1, 0);
+    abort_unit("code stage 1", MEET_CODE_STAGE, PASS_CODE_LOAD + 1, 1, 0);
+    abort_unit("code stage 6", MEET_CODE_STAGE, PASS_CODE_LOAD + 6, 1, 0);
+    abort_unit("code stage 11", MEET_CODE_STAGE, PASS_CODE_LOAD + 11, 1, 0);
+    abort_unit("P0", MEET_P0, 0, 1, 0);
+    abort_unit("P1", MEET_FORWARD, 1, 1, 0);
+    abort_unit("P5", MEET_FORWARD, 5, 1, 0);
+    abort_unit("P9", MEET_FORWARD, 9, 1, 0);
+    abort_unit("P10", MEET_PRODUCT, PASS_PRODUCT, 1, 0);
+    abort_unit("P11", MEET_INVERSE, 11, 1, 0);
+    abort_unit("P15", MEET_INVERSE, 15, 1, 0);
+    abort_unit("P19", MEET_INVERSE, 19, 1, 0);
+    abort_unit("P20", MEET_OUTPUT, PASS_OUTPUT, 1, 0);
+    abort_unit("peak scan", MEET_SCAN, 0, 2, 0);
+    abort_unit("second bin P0", MEET_P0, 0, 2, 1);
+    abort_unit("second bin P20", MEET_OUTPUT, PASS_OUTPUT, 3, 1);
+
+    // offer of a result and the take of a job
+    watch_clear();
+    job = sat_search(1, 1, 1'b0);
+    job_stage(job);
+    push_staged(job, EXPECT_MODEL);
+    push_edge = apb_cycle + 1;
+    drain(1, 100_000);
+    check_eq("result writes of one job", watch_writes.size(), 1);
+    latency = watch_writes[0] - push_edge;
+    $display("UNITS  result offered %0d cycles after the push edge", latency);
+    abort_offer_sweep(latency);
+    abort_take_sweep();
+
+    kinds = '{
+        MEET_CAPTURE,
+        MEET_CODE_LOAD,
+        MEET_CODE_STAGE,
+        MEET_P0,
+        MEET_FORWARD,
+        MEET_PRODUCT,
+        MEET_INVERSE,
+        MEET_OUTPUT,
+        MEET_SCAN,
+        MEET_RESULT,
+        MEET_TAKE,
+        MEET_WOULD_TAKE
+    };
+    foreach (kinds[i]) begin
+      $display("UNITS  %-24s met by %0d abort requests", meet_label(kinds[i]),
+               meet_total[kinds[i]]);
+      check(meet_total[kinds[i]] > 0, {"no abort request met the ", meet_label(kinds[i])});
+    end
+    scoreboard_empty("at the end");
+    status_expect("at the end", status_word(0, 1, 1, 0, 0));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // top_queue
   // ---------------------------------------------------------------------------
   task results_reach(int count, longint limit);
@@ -754,7 +1213,7 @@ class tb_tests_control extends tb_tests_search;
     res_t        res;
     logic [31:0] value;
     bit          err;
-    longint push_edge, target;
+    longint push_edge, target, read_at;
     int unread = empty_fifo ? 0 : 2;
     string what = $sformatf(
         "%s %0d cycles from a result write%s", kind, delta, empty_fifo ? " into an empty FIFO" : ""
@@ -762,6 +1221,7 @@ class tb_tests_control extends tb_tests_search;
 
     for (int i = 0; i < unread; i++) push(no_capture_job(180 + i), EXPECT_MODEL);
     results_reach(unread, 1000);
+    watch_clear();
     job = sat_search(1, 1, 1'b0);
     job_stage(job);
     push_staged(job, EXPECT_MODEL);
@@ -795,12 +1255,21 @@ class tb_tests_control extends tb_tests_search;
         reg_read(GA_REG_RES_INFO, value);
         res_wait_note();
         $display("MEET   %s  %0d wait states  RES_INFO 0x%08h", what, apb_waits, value);
+        read_at = apb_cycle;
         if (!empty_fifo)
           check_eq({what, " RES_INFO"}, value, {16'd0, 8'(sb_jobs[0].prn), 8'(GA_ST_NO_CAPTURE)});
         else begin
           do reg_read(GA_REG_RES_INFO, res.info); while (res.info == 0 && cycle - target < 1000);
           check(value == 0 || value == res.info, $sformatf(
                 "%s RES_INFO 0x%08h, neither empty nor the head 0x%08h", what, value, res.info));
+          check(watch_writes.size() > 0, {what, ": no result write seen"});
+          if (watch_writes.size() > 0)
+            check_eq($sformatf(
+                     "%s RES_INFO completed on cycle %0d, result written on cycle %0d",
+                     what,
+                     read_at,
+                     watch_writes[0]
+                     ), value, watch_writes[0] < read_at ? res.info : 0);
         end
       end
     endcase
@@ -810,29 +1279,94 @@ class tb_tests_control extends tb_tests_search;
   endtask
 
   // Eight jobs without a capture queued behind a search end on consecutive
-  // takes, so the result RAM sees a train of writes and takes. A RES_INFO
-  // read is placed delta cycles from the first result write.
+  // takes, so the result RAM sees a train of writes and takes. RES_INFO
+  // reads start delta cycles from the first result write. A read returns the
+  // FIFO as it stood at the start of the cycle in which it completes, so zero
+  // up to the cycle of the first write and the search result after it.
   task result_train_read(int delta, longint latency);
     job_t          job;
     logic   [31:0] value;
+    logic   [31:0] values                 [$];
+    longint        read_cycles            [$];
     longint        push_edge;
-    string         what = $sformatf("read %0d cycles from a train of result writes", delta);
+    int            first = sb_seen.size();
+    string         what;
 
+    what = $sformatf("read %0d cycles from a train of result writes", delta);
+    watch_clear();
     job = sat_search(1, 1, 1'b0);
     job_stage(job);
     push_staged(job, EXPECT_MODEL);
     push_edge = apb_cycle + 1;
     for (int i = 0; i < GA_QUEUE_DEPTH; i++) push(no_capture_job(230 + i), EXPECT_MODEL);
     at_cycle(push_edge + latency + delta - 3);
-    reg_read(GA_REG_RES_INFO, value);
-    res_wait_note();
-    $display("MEET   %s  %0d wait states  RES_INFO 0x%08h", what, apb_waits, value);
-    for (int i = 0; i < 6; i++) begin
+    for (int i = 0; i < 7; i++) begin
       reg_read(GA_REG_RES_INFO, value);
       res_wait_note();
+      if (i == 0) $display("MEET   %s  %0d wait states  RES_INFO 0x%08h", what, apb_waits, value);
+      values.push_back(value);
+      read_cycles.push_back(apb_cycle);
     end
     drain(sb_jobs.size(), 100_000);
     scoreboard_empty({"after a ", what});
+
+    check(watch_writes.size() == GA_QUEUE_DEPTH + 1, $sformatf(
+          "%s: %0d result writes seen", what, watch_writes.size()));
+    if (watch_writes.size() > 0)
+      foreach (values[i])
+        check_eq($sformatf(
+                 "%s: RES_INFO completed on cycle %0d, first write on cycle %0d",
+                 what,
+                 read_cycles[i],
+                 watch_writes[0]
+                 ), values[i], watch_writes[0] < read_cycles[i] ? sb_seen[first].info : 0);
+  endtask
+
+  // A push lands delta cycles from the take that frees a slot of a full
+  // queue, with a search running ahead of eight jobs without a capture. The
+  // queue is counted at the start of the push cycle, so a push on the cycle
+  // of the take is refused and one on any later cycle accepted.
+  task full_queue_take(int delta, ref longint latency);
+    job_t job, late;
+    logic [31:0] value;
+    bit err;
+    longint push_edge, push_cycle, take;
+    string what = $sformatf("push %0d cycles from the take out of a full queue", delta);
+
+    watch_clear();
+    job = sat_search(1, 1, 1'b0);
+    job_stage(job);
+    push_staged(job, EXPECT_MODEL);
+    push_edge = apb_cycle + 1;
+    for (int i = 0; i < GA_QUEUE_DEPTH; i++) push(no_capture_job(240 + i), EXPECT_MODEL);
+    late = no_capture_job(250);
+    job_stage(late);
+    if (latency < 0) begin
+      drain(GA_QUEUE_DEPTH + 1, 100_000);
+      latency = watch_takes[1] - push_edge;
+      $display("QUEUE  first take out of the full queue %0d cycles after the push edge", latency);
+      return;
+    end
+    write_at(push_edge + latency + delta + 1, GA_REG_JOB_PUSH, rng.next(), err);
+    push_cycle = apb_cycle;
+    if (!err) begin
+      late.fe_at_push = apb_fe_next;
+      sb_jobs.push_back(late);
+      expect_q.push_back(EXPECT_MODEL);
+    end
+    drain(sb_jobs.size(), 100_000);
+    take = watch_takes.size() > 1 ? watch_takes[1] : -1;
+    $display("QUEUE  %s  push on cycle %0d  take on cycle %0d  %s", what, push_cycle, take,
+             err ? "refused" : "accepted");
+    check(take >= 0, {what, ": no take out of the full queue seen"});
+    check_eq($sformatf(
+             "%s: pslverr of a push on cycle %0d with the take on cycle %0d", what, push_cycle, take
+             ), err, push_cycle <= take);
+    reg_read(GA_REG_IRQ_STATUS, value);
+    check_eq({what, ": JOB_ERR"}, value[GA_IRQ_JOB_ERR], err);
+    reg_write(GA_REG_IRQ_STATUS, IRQ_JOB_ERR_BIT);
+    scoreboard_empty({"after a ", what});
+    status_expect({"after a ", what}, status_word(0, 1, 1, 0, 0));
   endtask
 
   task test_queue();
@@ -843,6 +1377,7 @@ class tb_tests_control extends tb_tests_search;
     longint latency;
 
     setup(2.5e5, 3_500_000, FE_NOMINAL);
+    watch_start();
     push(sat_search(1, 1, 1'b1), EXPECT_MODEL);
     drain(1, 200_000);
 
@@ -935,6 +1470,11 @@ class tb_tests_control extends tb_tests_search;
     end
 
     for (int delta = -2; delta <= 16; delta++) result_train_read(delta, latency);
+
+    // a push against the take out of a full queue
+    latency = -1;
+    full_queue_take(0, latency);
+    for (int delta = -3; delta <= 3; delta++) full_queue_take(delta, latency);
 
     // RESULT cleared around the cycle of the result write
     reg_write(GA_REG_IRQ_ENABLE, IRQ_RESULT_BIT);
@@ -1558,6 +2098,16 @@ class tb_tests_control extends tb_tests_search;
     reg_read(GA_REG_IRQ_STATUS, value);
     check_eq("IRQ_STATUS after a reset during an abort", value, 0);
     reset_restart("after an abort");
+
+    // A sample on every cycle through the reset, its release and the first
+    // cycle after it, with a capture running. None may reach a capture, so
+    // the block stays idle and the next capture is tagged after its push.
+    fe_mode = FE_EVERY;
+    push(sat_search(1, 1, 1'b1), EXPECT_MODEL);
+    idle(rng.range(100, 3000));
+    status_expect("during a capture on a full-rate bus", status_word(1, 0, 0, 0, 0));
+    reset_pulse("with a sample on every cycle", 1'b0);
+    reset_restart("after samples through the release");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1649,6 +2199,15 @@ class tb_tests_control extends tb_tests_search;
     from_spec["GA_JOB_CODE_RESET"]           = 32'd0;
     from_spec["GA_JOB_DOPP_RESET"]           = 32'd0;
     from_spec["GA_JOB_SEARCH_RESET"]         = 32'd0;
+    from_spec["GA_ID_BLOCK_SHIFT"]           = 16;
+    from_spec["GA_ID_BLOCK_MASK"]            = 32'hFFFF_0000;
+    from_spec["GA_ID_MAJOR_SHIFT"]           = 8;
+    from_spec["GA_ID_MAJOR_MASK"]            = 32'h0000_FF00;
+    from_spec["GA_ID_MINOR_SHIFT"]           = 0;
+    from_spec["GA_ID_MINOR_MASK"]            = 32'h0000_00FF;
+    from_spec["GA_ID_BLOCK"]                 = 32'h4741;
+    from_spec["GA_ID_MAJOR"]                 = 1;
+    from_spec["GA_ID_MINOR"]                 = 0;
     from_spec["GA_CTRL_ABORT_SHIFT"]         = 0;
     from_spec["GA_CTRL_ABORT_MASK"]          = 32'h0000_0001;
     from_spec["GA_STATUS_BUSY_SHIFT"]        = 0;
@@ -1838,8 +2397,25 @@ class tb_tests_control extends tb_tests_search;
     reg_read(12'(hv("GA_REG_ID")), value);
     check_eq("ID against GA_ID_VALUE", value, hv("GA_ID_VALUE"));
 
+    // release fields of ID
+    check_eq("ID fields cover the word once", hv("GA_ID_BLOCK_MASK") ^ hv("GA_ID_MAJOR_MASK") ^ hv(
+             "GA_ID_MINOR_MASK"), 32'hFFFF_FFFF);
+    check_eq("ID fields do not overlap", (hv("GA_ID_BLOCK_MASK") & hv("GA_ID_MAJOR_MASK")) | (hv(
+             "GA_ID_MAJOR_MASK") & hv("GA_ID_MINOR_MASK")) | (hv("GA_ID_BLOCK_MASK") & hv(
+             "GA_ID_MINOR_MASK")), 0);
+    check_eq("GA_ID_VALUE from its fields", hv("GA_ID_VALUE"), (hv("GA_ID_BLOCK") << hv(
+             "GA_ID_BLOCK_SHIFT")) | (hv("GA_ID_MAJOR") << hv("GA_ID_MAJOR_SHIFT")) | (hv(
+             "GA_ID_MINOR") << hv("GA_ID_MINOR_SHIFT")));
+    regs = '{"GA_ID_BLOCK", "GA_ID_MAJOR", "GA_ID_MINOR"};
+    foreach (regs[i]) check_eq({regs[i], " of ID"}, field_get(value, regs[i]), hv(regs[i]));
+    $display("HEADER  ID block 0x%04h  version %0d.%0d", field_get(value, "GA_ID_BLOCK"),
+             field_get(value, "GA_ID_MAJOR"), field_get(value, "GA_ID_MINOR"));
+
     // shifts, and each writable field by writing it alone and all ones
     regs = '{
+        "GA_ID_BLOCK",
+        "GA_ID_MAJOR",
+        "GA_ID_MINOR",
         "GA_CTRL_ABORT",
         "GA_STATUS_BUSY",
         "GA_STATUS_ABORT_BUSY",
@@ -1977,8 +2553,10 @@ class tb_tests_control extends tb_tests_search;
     case (name)
       "top_abort": test_abort();
       "top_abort_push": test_abort_push();
+      "top_abort_units": test_abort_units();
       "top_queue": test_queue();
       "top_apb_random": test_apb_random();
+      "top_apb_random_2": test_apb_random();
       "top_reset": test_reset();
       "top_regs_header": test_regs_header();
       default: super.run(name);

@@ -49,6 +49,20 @@
 #define GA_JOB_SEARCH_RESET         0x00000000u
 
 /* -----------------------------------------------------------------------------
+ * ID fields and release
+ * ----------------------------------------------------------------------------- */
+#define GA_ID_BLOCK_SHIFT           16u
+#define GA_ID_BLOCK_MASK            0xFFFF0000u
+#define GA_ID_MAJOR_SHIFT           8u
+#define GA_ID_MAJOR_MASK            0x0000FF00u
+#define GA_ID_MINOR_SHIFT           0u
+#define GA_ID_MINOR_MASK            0x000000FFu
+
+#define GA_ID_BLOCK                 0x4741u
+#define GA_ID_MAJOR                 1u
+#define GA_ID_MINOR                 0u
+
+/* -----------------------------------------------------------------------------
  * CTRL and STATUS fields
  * ----------------------------------------------------------------------------- */
 #define GA_CTRL_ABORT_SHIFT         0u
