@@ -141,10 +141,10 @@ top_regs_header       every constant of ``sw/include/ga_acq_regs.h`` against
 top_queue             eight jobs queued behind a waiting capture, credit
                       refusal with results left unread, back-to-back pushes
                       and pops, result order, head reads while results are
-                      written, each RES_INFO read judged against the cycle
-                      of the result write, a push swept across the take out
-                      of a full queue, RESULT cleared around the result
-                      write
+                      written, each RES_INFO read and each pop of an empty
+                      FIFO judged against the cycle of the result write, a
+                      push swept across the take out of a full queue,
+                      RESULT cleared around the result write
 top_meetings          result write against RES_INFO reads and against
                       RES_POP, pushes against the engine taking a job,
                       credit of exactly 16

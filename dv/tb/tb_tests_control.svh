@@ -1213,7 +1213,8 @@ class tb_tests_control extends tb_tests_search;
     res_t        res;
     logic [31:0] value;
     bit          err;
-    longint push_edge, target, read_at;
+    longint push_edge, target, read_at, pop_at;
+    bit pop_err;
     int unread = empty_fifo ? 0 : 2;
     string what = $sformatf(
         "%s %0d cycles from a result write%s", kind, delta, empty_fifo ? " into an empty FIFO" : ""
@@ -1243,7 +1244,9 @@ class tb_tests_control extends tb_tests_search;
       end
       "pop": begin
         write_at(target, GA_REG_RES_POP, rng.next(), err);
-        check(err == empty_fifo, {what, empty_fifo ? " gave no pslverr" : " gave pslverr"});
+        pop_at  = apb_cycle;
+        pop_err = err;
+        if (!empty_fifo) check(!err, {what, " gave pslverr"});
         if (!err) begin
           void'(sb_jobs.pop_front());
           void'(expect_q.pop_front());
@@ -1276,6 +1279,19 @@ class tb_tests_control extends tb_tests_search;
     drain(sb_jobs.size(), 100_000);
     scoreboard_empty({"after a ", what});
     status_expect({"after a ", what}, status_word(0, 1, 1, 0, 0));
+
+    // A pop on an empty FIFO is refused up to the cycle of the result write.
+    if (kind == "pop" && empty_fifo) begin
+      $display("MEET   %s  pop on cycle %0d  %s", what, pop_at, pop_err ? "refused" : "accepted");
+      check(watch_writes.size() > 0, {what, ": no result write seen"});
+      if (watch_writes.size() > 0)
+        check_eq($sformatf(
+                 "%s: pslverr of a pop on cycle %0d, result written on cycle %0d",
+                 what,
+                 pop_at,
+                 watch_writes[0]
+                 ), pop_err, watch_writes[0] >= pop_at);
+    end
   endtask
 
   // Eight jobs without a capture queued behind a search end on consecutive
@@ -1376,7 +1392,7 @@ class tb_tests_control extends tb_tests_search;
     int     prn = 120;
     longint latency;
 
-    setup(2.5e5, 3_500_000, FE_NOMINAL);
+    setup(2.5e5, 4_500_000, FE_NOMINAL);
     watch_start();
     push(sat_search(1, 1, 1'b1), EXPECT_MODEL);
     drain(1, 200_000);
@@ -1465,6 +1481,7 @@ class tb_tests_control extends tb_tests_search;
       result_write_meet("push", delta, 1'b0, latency);
       result_write_meet("push", delta, 1'b1, latency);
       result_write_meet("pop", delta, 1'b0, latency);
+      result_write_meet("pop", delta, 1'b1, latency);
       result_write_meet("read", delta, 1'b0, latency);
       result_write_meet("read", delta, 1'b1, latency);
     end
