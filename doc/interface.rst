@@ -181,8 +181,8 @@ accepted when all of the conditions below hold.
   any value.
 * The queue holds fewer than 8 jobs at the start of the cycle of the push.
 * Queued jobs, the running job and stored results number fewer than 16.
-* No abort is in progress, so ``STATUS.ABORT_BUSY`` would read low on the
-  cycle of the push.
+* No abort is in progress, that is ``STATUS.ABORT_BUSY`` would read low on
+  the cycle of the push.
 
 A refused push ends with ``pslverr`` high, changes nothing else and sets
 ``IRQ_STATUS.JOB_ERR``. Every accepted job holds a result slot, so the

@@ -165,7 +165,8 @@ test                  checks
 top_abort             abort when idle, during a capture, in the code
                       program, in a correlation, in a scan and with a result
                       on offer, each with queued jobs, the ABORTED results,
-                      the abort bound and a clean job afterwards
+                      the abort bound and a clean job afterwards, the pass
+                      of each abort checked from the unit handshakes
 top_abort_push        pushes and a second abort during an abort, judged
                       cycle by cycle
 top_abort_units       abort in a capture, the code load pass, code stages

@@ -493,10 +493,12 @@ class tb_tests_control extends tb_tests_search;
   int capture_deltas[$] = '{-400, -4, -2, -1, 0, 1, 2, 4, 400};
 
   // A running reuse job with queued jobs behind it, aborted at offset
-  // cycles after its push, then one job to show a clean restart.
-  task abort_search_at(string phase, int bin_count, longint offset, int queued);
+  // cycles after its push, then one job to show a clean restart. A kind of
+  // -1 leaves the pass unchecked, for points aimed at a pass boundary.
+  task abort_search_at(string phase, int bin_count, longint offset, int queued, int kind);
     job_t job;
     longint push_edge, took;
+    int meets = meet_at.size();
 
     job = sat_search(bin_count, 1, 1'b0);
     job_stage(job);
@@ -508,6 +510,13 @@ class tb_tests_control extends tb_tests_search;
           "abort %s planned %0d cycles after the push started late", phase, offset));
     at_cycle(push_edge + offset - 3);
     abort_run(phase, queued + 1, 1'b1, 1, 1'b0, took);
+    check_eq({"abort requests seen for the abort ", phase}, meet_at.size() - meets, 1);
+    if (meet_at.size() > meets) begin
+      $display("ABORT  %-28s met%s", phase, meet_text[meets]);
+      if (kind >= 0)
+        check(meet_mask[meets][kind], $sformatf(
+              "abort %s met%s, not the %s", phase, meet_text[meets], meet_label(kind)));
+    end
     drain(queued + 1, 1000);
 
     push(sat_search(1, 1, 1'b0), EXPECT_MODEL);
@@ -571,6 +580,7 @@ class tb_tests_control extends tb_tests_search;
     int kept = 0, lost = 0;
 
     setup(2.5e5, 4_000_000, FE_NOMINAL);
+    watch_start();
     reg_write(GA_REG_IRQ_ENABLE, IRQ_ABORT_BIT);
 
     // nothing running, queue empty
@@ -627,17 +637,19 @@ class tb_tests_control extends tb_tests_search;
     scoreboard_empty("after the capture end sweep");
 
     // the engine taking the job, the code program, then points of a cell
-    abort_search_at("as the job is taken", 1, 4, 0);
-    abort_search_at("code program", 1, cell_start / 3, 3);
-    abort_search_at("code program end", 1, cell_start - 200, 1);
-    abort_search_at("cell P0", 1, cell_start + PASS_CYCLES / 2, 2);
-    abort_search_at("cell P5", 1, cell_start + 5 * PASS_CYCLES + PASS_CYCLES / 2, 1);
-    abort_search_at("cell P9 to P10", 1, cell_start + 10 * PASS_CYCLES - 40, 2);
-    abort_search_at("cell P10", 1, cell_start + 10 * PASS_CYCLES + PASS_CYCLES, 1);
-    abort_search_at("cell P10 to P11", 1, cell_start + 12 * PASS_CYCLES, 2);
-    abort_search_at("cell P20", 1, cell_start + 20 * PASS_CYCLES + 600, 1);
-    abort_search_at("peak scan between bins", 2, cell_start + cell_cycles + SCAN_CYCLES / 2, 2);
-    abort_search_at("second bin P0", 3, cell_start + cell_cycles + PASS_CYCLES / 3, 2);
+    abort_search_at("just after the take", 1, 4, 0, MEET_CODE_LOAD);
+    abort_search_at("code program", 1, cell_start / 3, 3, MEET_CODE_STAGE);
+    abort_search_at("code program end", 1, cell_start - 200, 1, MEET_CODE_STAGE);
+    abort_search_at("cell P0", 1, cell_start + PASS_CYCLES / 2, 2, MEET_P0);
+    abort_search_at("cell P5", 1, cell_start + 5 * PASS_CYCLES + PASS_CYCLES / 2, 1, MEET_FORWARD);
+    abort_search_at("cell P9 to P10", 1, cell_start + 10 * PASS_CYCLES - 40, 2, -1);
+    abort_search_at("cell P10", 1, cell_start + 10 * PASS_CYCLES + PASS_CYCLES, 1, MEET_PRODUCT);
+    abort_search_at("cell P10 to P11", 1, cell_start + 12 * PASS_CYCLES, 2, -1);
+    abort_search_at("cell P19", 1, cell_start + 20 * PASS_CYCLES + 600, 1, MEET_INVERSE);
+    abort_search_at("cell P20", 1, cell_start + 21 * PASS_CYCLES + PASS_CYCLES / 2, 1, MEET_OUTPUT);
+    abort_search_at("peak scan between bins", 2, cell_start + cell_cycles + SCAN_CYCLES / 2, 2,
+                    MEET_SCAN);
+    abort_search_at("second bin P0", 3, cell_start + cell_cycles + PASS_CYCLES / 3, 2, MEET_P0);
 
     // abort edge swept across the measured result write
     for (int delta = -4; delta <= 8; delta++) begin
