@@ -273,8 +273,9 @@ class tb_tests_control extends tb_tests_search;
   // ---------------------------------------------------------------------------
   // The unit handshakes named in section 9 of the design specification are
   // read through the hierarchy, to tell which pass or unit an abort request
-  // met and on which cycle each result was offered and written. Nothing is
-  // driven through them, and no expected result value comes from them.
+  // met and on which cycle each job was taken and its result written.
+  // Nothing is driven through them, and no expected result value comes from
+  // them.
   // verilog_format: off
   localparam integer MEET_CAPTURE    = 0;
   localparam integer MEET_CODE_LOAD  = 1;
@@ -300,12 +301,10 @@ class tb_tests_control extends tb_tests_search;
   int     watch_outputs   = 0;
   longint watch_scan_at   = -1;
   longint watch_cap_at    = -1;
-  bit     watch_offer_open = 1'b0;
   bit     watch_running   = 1'b0;
   bit     watch_scanning  = 1'b0;
   longint ctrl_at         = -1;
   int     ctrl_mask       = 0;
-  longint watch_offers    [$];
   longint watch_writes    [$];
   longint watch_takes     [$];
   longint meet_at         [$];
@@ -374,7 +373,6 @@ class tb_tests_control extends tb_tests_search;
       watch_pass = -1;
       watch_scan_at = -1;
       watch_cap_at = -1;
-      watch_offer_open = 1'b0;
       watch_running = 1'b0;
       watch_scanning = 1'b0;
       return;
@@ -395,17 +393,12 @@ class tb_tests_control extends tb_tests_search;
       for (int k = 0; k < MEET_KINDS; k++) if (mask[k]) meet_total[k]++;
     end
 
-    if (`TB_DUT.seq_res_valid && !watch_offer_open) begin
-      watch_offers.push_back(cycle);
-      watch_offer_open = 1'b1;
-    end
     if (`TB_DUT.seq_job_pop) begin
       watch_takes.push_back(cycle);
       watch_running = 1'b1;
     end
     if (`TB_DUT.seq_res_valid && `TB_DUT.regs_res_ready) begin
       watch_writes.push_back(cycle);
-      watch_offer_open = 1'b0;
       watch_running = 1'b0;
     end
 
@@ -442,9 +435,8 @@ class tb_tests_control extends tb_tests_search;
     join_none
   endtask
 
-  // Forgets offers and writes, with no job outstanding.
+  // Forgets writes and takes, with no job outstanding.
   function void watch_clear();
-    watch_offers.delete();
     watch_writes.delete();
     watch_takes.delete();
     watch_outputs = 0;
@@ -1036,8 +1028,8 @@ class tb_tests_control extends tb_tests_search;
     scoreboard_empty({"after the abort ", phase});
   endtask
 
-  // The abort request is swept across the offer of an OK result, with two
-  // jobs queued behind it. The offer decides each outcome.
+  // The abort request is swept across the write of an OK result, with two
+  // jobs queued behind it. The cycle of that write decides each outcome.
   task abort_offer_sweep(longint latency);
     job_t job;
     longint push_edge, took;
@@ -1163,7 +1155,7 @@ class tb_tests_control extends tb_tests_search;
     drain(1, 100_000);
     check_eq("result writes of one job", watch_writes.size(), 1);
     latency = watch_writes[0] - push_edge;
-    $display("UNITS  result offered %0d cycles after the push edge", latency);
+    $display("UNITS  result written %0d cycles after the push edge", latency);
     abort_offer_sweep(latency);
     abort_take_sweep();
 
