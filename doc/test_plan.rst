@@ -272,54 +272,60 @@ measured by ``make coverage``.
 cover point                 condition                      tests
 ==========================  =============================  =====================
 c_abort_capture             abort during a capture         top_abort,
+                                                           top_abort_units,
                                                            top_regs_header
-c_abort_code                abort during the code program  top_abort,
-                                                           top_abort_push,
-                                                           top_apb_random,
-                                                           top_reset
+c_abort_code                abort during the code program  6 tests
 c_abort_corr                abort during a correlation     top_abort,
-                                                           top_apb_random
-c_abort_scan                abort during a scan            top_abort
-c_abort_idle                abort with no job and an       top_abort, top_regs,
-                            empty queue                    top_apb_random,
-                                                           top_regs_header
-c_abort_flush               queued job taken as ABORTED    5 tests
+                                                           top_abort_units,
+                                                           top_apb_random,
+                                                           top_apb_random_2
+c_abort_scan                abort during a scan            top_abort,
+                                                           top_abort_units
+c_abort_idle                abort with no job and an       6 tests
+                            empty queue
+c_abort_flush               queued job taken as ABORTED    7 tests
 c_abort_meets_take          CTRL abort write on the cycle  top_abort,
-                            a job is taken                 top_apb_random
-c_abort_blocks_take         abort on a cycle a job would   top_abort
-                            be taken
-c_abort_meets_result        abort with an OK result on     top_abort
-                            offer
+                            a job is taken                 top_abort_units,
+                                                           top_apb_random
+c_abort_blocks_take         abort on a cycle a job would   top_abort,
+                            be taken                       top_abort_units
+c_abort_meets_result        abort with an OK result on     top_abort,
+                            offer                          top_abort_units
 c_abort_in_abort            CTRL abort write during an     top_abort_push
                             abort
-c_refuse_bins               push refused, BINS 0 or above  top_regs,
-                            41                             top_apb_random,
+c_refuse_bins               push refused, BINS 0 or above  top_apb_random,
+                            41                             top_apb_random_2,
+                                                           top_regs,
                                                            top_regs_header
-c_refuse_len                push refused, LEN 0 or above   top_regs,
-                            8                              top_apb_random,
+c_refuse_len                push refused, LEN 0 or above   top_apb_random,
+                            8                              top_apb_random_2,
+                                                           top_regs,
                                                            top_regs_header
-c_refuse_queue              push refused, queue full       top_regs, top_queue,
-                                                           top_apb_random
-c_refuse_credit             push refused, credit used up   4 tests
+c_refuse_queue              push refused, queue full       top_apb_random,
+                                                           top_apb_random_2,
+                                                           top_queue, top_regs
+c_refuse_credit             push refused, credit used up   5 tests
 c_refuse_abort              push refused during an abort   top_abort_push,
-                                                           top_apb_random
-c_queue_full                8 jobs queued                  4 tests
-c_credit_full               16 credits in use              4 tests
-c_res_read_meets_write      RES_* read in its access       9 tests
+                                                           top_apb_random,
+                                                           top_apb_random_2
+c_queue_full                8 jobs queued                  5 tests
+c_credit_full               16 credits in use              5 tests
+c_res_read_meets_write      RES_* read in its access       11 tests
                             phase during a result write
 c_pop_meets_write           accepted RES_POP on the cycle  top_meetings,
                             a result is written            top_queue
 c_push_meets_take           accepted push on the cycle a   top_meetings,
                             job is taken                   top_queue
-c_irq_clear_meets_result    RESULT clear on the cycle a    top_no_capture,
-                            result is written              top_queue,
-                                                           top_apb_random
+c_irq_clear_meets_result    RESULT clear on the cycle a    top_apb_random,
+                            result is written              top_apb_random_2,
+                                                           top_no_capture,
+                                                           top_queue
 c_fe_write_in_capture       front end register write       top_sample_rates
                             during a capture
 c_reuse_capture             job taken that reuses a valid  15 tests
                             capture
-c_no_capture                NO_CAPTURE result written      10 tests
-c_aborted                   ABORTED result written         5 tests
+c_no_capture                NO_CAPTURE result written      12 tests
+c_aborted                   ABORTED result written         7 tests
 c_detect                    OK result with DETECT          15 tests
 c_no_detect                 OK result without DETECT       9 tests
 c_bins_1                    searched job with BINS 1       14 tests
@@ -416,7 +422,7 @@ point                              reason
 -----------
 
 The figures per unit are given below, as measured by ``make coverage``
-on the 20 top-level tests of section 3 that run on ``tb_ga_acq``.
+on the 24 top-level tests of section 3 that run on ``tb_ga_acq``.
 
 ============  ====================  ====================
 unit          line                  branch
@@ -444,8 +450,7 @@ The items below are outside the measurement or thinly covered.
   coverage run. The FFT testbench and the model tests are not part of it
   either. ga_fft reaches every reachable point from the top level, so the
   FFT testbench would not raise its figure.
-* c_abort_in_abort is hit on one cycle of top_abort_push, c_abort_scan
-  and c_abort_meets_result on two cycles of top_abort, and
+* c_abort_in_abort is hit on one cycle of top_abort_push and
   c_fe_write_in_capture on two cycles of top_sample_rates. Each rests on
   one test, so a change to that test can lose it.
 * No cover point records a reset during a job. top_reset and
