@@ -422,7 +422,7 @@ point                              reason
 -----------
 
 The figures per unit are given below, as measured by ``make coverage``
-on the 24 top-level tests of section 3 that run on ``tb_ga_acq``.
+on the 24 registered tests whose target depends on the testbench binary.
 
 ============  ====================  ====================
 unit          line                  branch
