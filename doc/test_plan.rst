@@ -151,18 +151,23 @@ top_regs              reset values, read-write masks, unmapped, unaligned and
                       out of reset, reset during an access
 top_regs_header       every constant of ``sw/include/ga_acq_regs.h`` against
                       ``ga_defs.vh`` and the tables of interface.rst, then
-                      reset values, fields, interrupt causes, STATUS fields
-                      and a search decoded through the header
+                      reset values, the ID fields (block code and version),
+                      fields, interrupt causes, STATUS fields and a search
+                      decoded through the header
 top_queue             eight jobs queued behind a waiting capture, credit
                       refusal with results left unread, back-to-back pushes
                       and pops, result order, head reads while results are
-                      written, RESULT cleared around the result write
+                      written, each RES_INFO read and each pop of an empty
+                      FIFO judged against the cycle of the result write, a
+                      push swept across the take out of a full queue,
+                      RESULT cleared around the result write
 top_meetings          result write against RES_INFO reads and against
                       RES_POP, pushes against the engine taking a job,
                       credit of exactly 16
 top_apb_random        600,000 cycles of random pushes, pops, reads, writes,
                       clears, unmapped accesses and aborts against a
                       shadow of every register and count
+top_apb_random_2      top_apb_random on a second seed
 ====================  ========================================================
 
 3.4 Abort and reset
@@ -176,12 +181,21 @@ test                  checks
 top_abort             abort when idle, during a capture, in the code
                       program, in a correlation, in a scan and with a result
                       on offer, each with queued jobs, the ABORTED results,
-                      the abort bound and a clean job afterwards
+                      the abort bound and a clean job afterwards, the pass
+                      of each abort checked from the unit handshakes
 top_abort_push        pushes and a second abort during an abort, judged
                       cycle by cycle
+top_abort_units       abort in a capture, the code load pass, code stages
+                      1, 6 and 11, P0, P1, P5, P9, P10, P11, P15, P19, P20,
+                      a peak scan and the second bin, each told from the
+                      unit handshakes of section 9 of the design
+                      specification, then the abort swept across a result
+                      write and across the take of a job, every outcome
+                      against the rule of interface.rst section 4.4
 top_reset             reset at random points inside a cycle, during a
                       capture, a transform, an abort and with queued jobs
-                      and irq high, then a restart
+                      and irq high, samples on every cycle through a reset
+                      and its release, then a restart
 top_reset_midjob      reset during a capture and during a search, then jobs
                       that must see no capture and compute from fresh data
 ====================  ========================================================
@@ -320,54 +334,60 @@ measured by ``make coverage``.
 cover point                 condition                      tests
 ==========================  =============================  =====================
 c_abort_capture             abort during a capture         top_abort,
+                                                           top_abort_units,
                                                            top_regs_header
-c_abort_code                abort during the code program  top_abort,
-                                                           top_abort_push,
-                                                           top_apb_random,
-                                                           top_reset
+c_abort_code                abort during the code program  6 tests
 c_abort_corr                abort during a correlation     top_abort,
-                                                           top_apb_random
-c_abort_scan                abort during a scan            top_abort
-c_abort_idle                abort with no job and an       top_abort, top_regs,
-                            empty queue                    top_apb_random,
-                                                           top_regs_header
-c_abort_flush               queued job taken as ABORTED    5 tests
+                                                           top_abort_units,
+                                                           top_apb_random,
+                                                           top_apb_random_2
+c_abort_scan                abort during a scan            top_abort,
+                                                           top_abort_units
+c_abort_idle                abort with no job and an       6 tests
+                            empty queue
+c_abort_flush               queued job taken as ABORTED    7 tests
 c_abort_meets_take          CTRL abort write on the cycle  top_abort,
-                            a job is taken                 top_apb_random
-c_abort_blocks_take         abort on a cycle a job would   top_abort
-                            be taken
-c_abort_meets_result        abort with an OK result on     top_abort
-                            offer
+                            a job is taken                 top_abort_units,
+                                                           top_apb_random
+c_abort_blocks_take         abort on a cycle a job would   top_abort,
+                            be taken                       top_abort_units
+c_abort_meets_result        abort with an OK result on     top_abort,
+                            offer                          top_abort_units
 c_abort_in_abort            CTRL abort write during an     top_abort_push
                             abort
-c_refuse_bins               push refused, BINS 0 or above  top_regs,
-                            41                             top_apb_random,
+c_refuse_bins               push refused, BINS 0 or above  top_apb_random,
+                            41                             top_apb_random_2,
+                                                           top_regs,
                                                            top_regs_header
-c_refuse_len                push refused, LEN 0 or above   top_regs,
-                            8                              top_apb_random,
+c_refuse_len                push refused, LEN 0 or above   top_apb_random,
+                            8                              top_apb_random_2,
+                                                           top_regs,
                                                            top_regs_header
-c_refuse_queue              push refused, queue full       top_regs, top_queue,
-                                                           top_apb_random
-c_refuse_credit             push refused, credit used up   4 tests
+c_refuse_queue              push refused, queue full       top_apb_random,
+                                                           top_apb_random_2,
+                                                           top_queue, top_regs
+c_refuse_credit             push refused, credit used up   5 tests
 c_refuse_abort              push refused during an abort   top_abort_push,
-                                                           top_apb_random
-c_queue_full                8 jobs queued                  4 tests
-c_credit_full               16 credits in use              4 tests
-c_res_read_meets_write      RES_* read in its access       9 tests
+                                                           top_apb_random,
+                                                           top_apb_random_2
+c_queue_full                8 jobs queued                  5 tests
+c_credit_full               16 credits in use              5 tests
+c_res_read_meets_write      RES_* read in its access       11 tests
                             phase during a result write
 c_pop_meets_write           accepted RES_POP on the cycle  top_meetings,
                             a result is written            top_queue
 c_push_meets_take           accepted push on the cycle a   top_meetings,
                             job is taken                   top_queue
-c_irq_clear_meets_result    RESULT clear on the cycle a    top_no_capture,
-                            result is written              top_queue,
-                                                           top_apb_random
+c_irq_clear_meets_result    RESULT clear on the cycle a    top_apb_random,
+                            result is written              top_apb_random_2,
+                                                           top_no_capture,
+                                                           top_queue
 c_fe_write_in_capture       front end register write       top_sample_rates
                             during a capture
 c_reuse_capture             job taken that reuses a valid  15 tests
                             capture
-c_no_capture                NO_CAPTURE result written      10 tests
-c_aborted                   ABORTED result written         5 tests
+c_no_capture                NO_CAPTURE result written      12 tests
+c_aborted                   ABORTED result written         7 tests
 c_detect                    OK result with DETECT          15 tests
 c_no_detect                 OK result without DETECT       9 tests
 c_bins_1                    searched job with BINS 1       14 tests
@@ -487,7 +507,7 @@ point                              reason
 -----------
 
 The figures per unit are given below, as measured by ``make coverage``
-on the 23 top-level tests of section 3 that run on ``tb_ga_acq``.
+on the top-level tests of section 3 that run on ``tb_ga_acq``.
 
 ============  ====================  ====================
 unit          line                  branch
@@ -532,8 +552,7 @@ The items below are outside the measurement or thinly covered.
 * A detection at THRESH 255 is reached only with accumulator words written
   through the backdoor (top_thresh_edge), because no C/A signal of the
   tests gives a first-to-second peak ratio of 15.94.
-* c_abort_in_abort is hit on one cycle of top_abort_push, c_abort_scan
-  and c_abort_meets_result on two cycles of top_abort, and
+* c_abort_in_abort is hit on one cycle of top_abort_push and
   c_fe_write_in_capture on two cycles of top_sample_rates. Each rests on
   one test, so a change to that test can lose it.
 * No cover point records a reset during a job. top_reset and
