@@ -77,7 +77,8 @@ target                 action
 ``make formal``        SymbiYosys proof of FFT bank exclusivity, not in
                        ``TESTS``
 ``make mutants``       deliberate test bugs applied to copies of the tree,
-                       each run against its test, not in ``TESTS``
+                       each run against its tests or proved equivalent,
+                       section 6, not in ``TESTS``
 =====================  =====================================================
 
 3 Tests
@@ -421,7 +422,84 @@ total         100.0 % (624/624)     100.0 % (421/421)
 Without the exclusions the totals are 99.4 % (624/628) and 99.8 %
 (421/422). Every cover point is hit.
 
-6 Not yet covered
+6 Deliberate test bugs
+======================
+
+6.1 Runs
+--------
+
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs, each a
+change to one line of the RTL. ``make mutants`` copies the tree for every
+row, plants the change with ``dv/mutants/apply_mutant`` and runs the tests
+named in the row. A row is killed when one of them reports a mismatch, an
+assertion or the watchdog. A build error or a crash without a verdict is
+not a kill. A row whose line no longer matches is reported as GONE and
+fails the target.
+
+A row listed in ``dv/mutants/equivalent.txt`` is not run against tests.
+``dv/mutants/prove_equiv`` plants it in the same way and proves the
+mutated copy equal to the design with the method the row names. A failed,
+undecided or timed-out proof is reported as NOPROOF and fails the target.
+At most two rows may be waived in ``dv/mutants/waivers.txt``, each with its
+reason. The methods are listed below.
+
+======  ===============================================================
+method  proof
+======  ===============================================================
+eqy     eqy of the named module against its mutated copy, partitioned,
+        SAT to depth 5
+sby     the SymbiYosys miter ``dv/mutants/equiv/<module>_equiv.sby`` of
+        the named module against its mutated copy, k-induction
+======  ===============================================================
+
+6.2 Transform engine miter
+--------------------------
+
+``ga_fft_equiv.sby`` instantiates ga_fft and its mutated copy, renamed
+ga_fft_gate, at 2,048 points. Both leave reset in the first cycle, share
+every input and start from one state. One assertion compares every output,
+the requests to both banks, the operands of the complex multiplier and
+every register of the two copies. ga_fft_bank_prop of the bank exclusivity
+proof (``dv/formal``) is bound into the product, and its invariants are
+proved in the same run. They make the state space inductive and hold the
+stage position ``md_pos`` below 10.
+
+The two bank SRAMs and the complex multiplier are left out of the model.
+Each copy takes one free read word per bank and one free product, and both
+copies take the same ones. This is sound because the modules are the same
+in both copies, their outputs are registered, and the assertion holds
+their requests and operands equal. The twiddle table is mapped to logic.
+The proof runs in smtbmc with bitwuzla to depth 4 and closes at induction
+step 2, in 6 s of wall time in ``make mutants MUTANT_UNITS=fft``. With the
+multiplier in the model the induction step did not finish in 3 minutes.
+
+The miter compares ga_fft as a whole, so it serves only rows whose change
+is in ``rtl/fft/ga_fft.v``.
+
+6.3 Verdicts
+------------
+
+The rows that are not killed are listed below with the verdict of
+``make mutants``.
+
+====  =============  =====================================================
+row   verdict        reason
+====  =============  =====================================================
+M03   SURVIVED,      The nibble shifted into the replay sample register
+      waived         reaches lane 0 only after the last word of a replay,
+                     when no beat is valid.
+M06   SURVIVED,      The value this swap flag takes on a pipeline clear
+      waived         is overwritten from stage 7 before any valid token
+                     reaches stage 8, because the clear also empties the
+                     tokens.
+M13   EQUIV, sby     The bit set in the widened word of ``low_word``
+                     survives only at a stage position of 10 or more, and
+                     the bank invariants hold ``md_pos`` below 10.
+M18   EQUIV, eqy     At exactly the clip value the clipped and the
+                     unclipped component are equal.
+====  =============  =====================================================
+
+7 Not yet covered
 =================
 
 The items below are outside the measurement or thinly covered.
