@@ -459,7 +459,7 @@ sby     the SymbiYosys miter ``dv/mutants/equiv/<module>_equiv.sby`` of
 ga_fft_gate, at 2,048 points. Both leave reset in the first cycle, share
 every input and start from one state. One assertion compares every output,
 the requests to both banks, the operands of the complex multiplier and
-every register of the two copies. ga_fft_bank_prop of the bank exclusivity
+every register outside the banks and the multiplier. ga_fft_bank_prop of the bank exclusivity
 proof (``dv/formal``) is bound into the product, and its invariants are
 proved in the same run. They make the state space inductive and hold the
 stage position ``md_pos`` below 10.
@@ -470,7 +470,7 @@ copies take the same ones. This is sound because the modules are the same
 in both copies, their outputs are registered, and the assertion holds
 their requests and operands equal. The twiddle table is mapped to logic.
 The proof runs in smtbmc with bitwuzla to depth 4 and closes at induction
-step 2, in 6 s of wall time in ``make mutants MUTANT_UNITS=fft``. With the
+step 2, in 5 s to 6 s of wall time in ``make mutants``. With the
 multiplier in the model the induction step did not finish in 3 minutes.
 
 The miter compares ga_fft as a whole, so it serves only rows whose change
@@ -479,8 +479,8 @@ is in ``rtl/fft/ga_fft.v``.
 6.3 Verdicts
 ------------
 
-The rows that are not killed are listed below with the verdict of
-``make mutants``.
+``make mutants`` kills 26 of the 30 rows. The others are listed below with
+their verdicts.
 
 ====  =============  =====================================================
 row   verdict        reason
