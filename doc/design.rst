@@ -429,6 +429,13 @@ ga_seq removes it with a ``seq_job_pop`` pulse. ga_seq offers a result on
 an abort. ga_seq holds ``seq_abort_busy`` until the last ABORTED result is
 accepted, then pulses ``seq_abort_done``.
 
+The queue depth, the result FIFO depth and the credit are parameters of
+ga_regs (``QUEUE_DEPTH``, ``RESULT_DEPTH`` and ``CREDIT``). ga_acq sets them
+to the product sizes of ga_defs.vh, and only the formal proof uses smaller
+values. The depths must be powers of two, the queue no deeper than the FIFO,
+and the credit above the queue depth and at most the FIFO depth, or
+elaboration stops.
+
 10 Acceptance figures
 =====================
 

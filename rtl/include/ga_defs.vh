@@ -87,7 +87,6 @@ localparam [1:0] GA_ST_ABORTED      = 2'd2;
 localparam integer GA_QUEUE_DEPTH   = 8;
 localparam integer GA_RESULT_DEPTH  = 16;
 localparam integer GA_CREDIT        = 16;
-localparam integer GA_RES_AW        = 6;
 localparam integer GA_RES_ROW_W     = 64;
 localparam integer GA_ABORT_BOUND   = 256;
 

@@ -2,7 +2,11 @@
 // ga_regs.v : APB3 registers, job queue and result FIFO
 // =============================================================================
 
-module ga_regs (
+module ga_regs #(
+    parameter integer QUEUE_DEPTH  = 8,
+    parameter integer RESULT_DEPTH = 16,
+    parameter integer CREDIT       = 16
+) (
     input  wire        clk,
     input  wire        rst_n,
     // APB3
@@ -59,16 +63,19 @@ module ga_regs (
   // verilog_format: off
   localparam integer DATA_W         = 32;
   localparam integer IRQ_W          = 3;
-  localparam integer QUEUE_PTR_W    = 3;
+  localparam integer QUEUE_PTR_W    = $clog2(QUEUE_DEPTH);
+  localparam integer RESULT_PTR_W   = $clog2(RESULT_DEPTH);
+  localparam integer RAM_AW         = RESULT_PTR_W + 2;
+
+  // Counts are as wide as their STATUS fields at every size
   localparam integer QUEUE_COUNT_W  = 4;
-  localparam integer RESULT_PTR_W   = 4;
   localparam integer RESULT_COUNT_W = 5;
   localparam integer CREDIT_W       = 5;
 
-  localparam [QUEUE_COUNT_W-1:0]  QUEUE_FULL   = GA_QUEUE_DEPTH[QUEUE_COUNT_W-1:0];
+  localparam [QUEUE_COUNT_W-1:0]  QUEUE_FULL   = QUEUE_DEPTH[QUEUE_COUNT_W-1:0];
   localparam [QUEUE_COUNT_W-1:0]  QUEUE_ONE    = {{(QUEUE_COUNT_W - 1) {1'b0}}, 1'b1};
-  localparam [RESULT_COUNT_W-1:0] RESULT_FULL  = GA_RESULT_DEPTH[RESULT_COUNT_W-1:0];
-  localparam [CREDIT_W-1:0]       CREDIT_LIMIT = GA_CREDIT[CREDIT_W-1:0];
+  localparam [RESULT_COUNT_W-1:0] RESULT_FULL  = RESULT_DEPTH[RESULT_COUNT_W-1:0];
+  localparam [CREDIT_W-1:0]       CREDIT_LIMIT = CREDIT[CREDIT_W-1:0];
   localparam [GA_BIN_W-1:0]       BINS_MAX     = GA_BIN_MAX[GA_BIN_W-1:0];
   localparam [GA_LEN_W-1:0]       LEN_MAX      = GA_CAP_MS_MAX[GA_LEN_W-1:0];
 
@@ -111,8 +118,9 @@ module ga_regs (
   localparam         ROW_INFO       = 1'b0;
   localparam         ROW_TAG        = 1'b1;
 
-  // Job rows 32 to 39, one a queue slot
-  localparam integer JOB_AREA_W     = GA_RES_AW - QUEUE_PTR_W;
+  // Job rows follow the result rows, one a queue slot (rows 32 to 39 at
+  // the product sizes)
+  localparam integer JOB_AREA_W     = RAM_AW - QUEUE_PTR_W;
   localparam [JOB_AREA_W-1:0] JOB_AREA = {1'b1, {(JOB_AREA_W - 1) {1'b0}}};
 
   // ---------------------------------------------------------------------------
@@ -164,7 +172,7 @@ module ga_regs (
   reg                       regs_head_valid_q;
   reg                       regs_head_fill_q;
   reg  [  GA_RES_ROW_W-1:0] regs_head_q;
-  wire [SIDE_W*GA_QUEUE_DEPTH-1:0] regs_side_flat;
+  wire [SIDE_W*QUEUE_DEPTH-1:0] regs_side_flat;
   wire                      regs_fill_grant;
   wire                      regs_tag_grant;
 
@@ -336,12 +344,12 @@ module ga_regs (
 
   wire [SIDE_W-1:0] regs_stage_side = {regs_stage_cap_q, regs_stage_len_q};
 
-  wire [GA_QUEUE_DEPTH-1:0] regs_side_load = regs_push_ok ?
-      {{(GA_QUEUE_DEPTH - 1) {1'b0}}, 1'b1} << regs_queue_wr_ptr_q : {GA_QUEUE_DEPTH{1'b0}};
+  wire [QUEUE_DEPTH-1:0] regs_side_load = regs_push_ok ?
+      {{(QUEUE_DEPTH - 1) {1'b0}}, 1'b1} << regs_queue_wr_ptr_q : {QUEUE_DEPTH{1'b0}};
 
   genvar slot;
   generate
-    for (slot = 0; slot < GA_QUEUE_DEPTH; slot = slot + 1) begin : g_side
+    for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin : g_side
       reg [SIDE_W-1:0] regs_side_q;
 
       always @(posedge clk or negedge rst_n) begin
@@ -445,13 +453,13 @@ module ga_regs (
   wire [QUEUE_PTR_W-1:0] regs_job_slot = regs_push_ok ? regs_queue_wr_ptr_q : regs_fill_slot;
   wire [RESULT_PTR_W-1:0] regs_ram_entry = regs_res_write ? regs_res_wr_ptr_q : regs_res_rd_ptr_q;
   wire regs_ram_row = regs_res_write ? (regs_res_row_q ? ROW_TAG : ROW_INFO) : regs_res_rd_row;
-  wire [GA_RES_AW-1:0] regs_ram_addr = regs_job_access ? {JOB_AREA, regs_job_slot} :
+  wire [RAM_AW-1:0] regs_ram_addr = regs_job_access ? {JOB_AREA, regs_job_slot} :
                                                          {1'b0, regs_ram_entry, regs_ram_row};
   wire [GA_RES_ROW_W-1:0] regs_ram_wdata = regs_push_ok ? regs_job_row :
                                            regs_res_row_q ? regs_row_tag : regs_row_info;
 
   ga_sram_1p #(
-      .AW(GA_RES_AW),
+      .AW(RAM_AW),
       .DW(GA_RES_ROW_W)
   ) u_res_ram (
       .clk      (clk),
@@ -592,5 +600,19 @@ module ga_regs (
 
   assign regs_res_ready   = regs_tag_grant;
   assign reg_abort        = regs_abort_pulse_q;
+
+  // ---------------------------------------------------------------------------
+  // Size check
+  // ---------------------------------------------------------------------------
+  // Pointers wrap at a power of two, the job rows must fit above the result
+  // rows, and the credit must not exceed the result slots.
+  generate
+    if ((QUEUE_DEPTH < 2) || (QUEUE_DEPTH != (1 << QUEUE_PTR_W)) || (QUEUE_DEPTH > RESULT_DEPTH) ||
+        (RESULT_DEPTH != (1 << RESULT_PTR_W)) || (RESULT_DEPTH > 16) ||
+        (CREDIT <= QUEUE_DEPTH) || (CREDIT > RESULT_DEPTH)) begin : g_bad_size
+      // Elaboration stops here for an unsupported size.
+      ga_regs_size_unsupported u_missing ();
+    end
+  endgenerate
 
 endmodule

@@ -147,7 +147,11 @@ module ga_acq (
   // ---------------------------------------------------------------------------
   // Registers and job loop
   // ---------------------------------------------------------------------------
-  ga_regs u_regs (
+  ga_regs #(
+      .QUEUE_DEPTH (GA_QUEUE_DEPTH),
+      .RESULT_DEPTH(GA_RESULT_DEPTH),
+      .CREDIT      (GA_CREDIT)
+  ) u_regs (
       .clk             (clk),
       .rst_n           (rst_sync_n),
       .paddr           (paddr),
