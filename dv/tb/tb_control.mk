@@ -2,7 +2,7 @@
 # tb_control.mk : queue, abort, reset and register header tests
 # =============================================================================
 
-CTRL_TESTS   := top_abort top_abort_push top_queue top_apb_random top_reset top_regs_header
+CTRL_TESTS   := top_abort top_abort_push top_abort_take top_queue top_apb_random top_reset top_regs_header
 CTRL_HDR_BIN := $(TB_DIR)/test_regs_header
 CTRL_HDR_TXT := $(TB_DIR)/regs_header.txt
 
@@ -28,6 +28,9 @@ test-top_abort: $(TB_BIN)
 
 test-top_abort_push: $(TB_BIN)
 	$(call tb_run,top_abort_push,1202,1)
+
+test-top_abort_take: $(TB_BIN)
+	$(call tb_run,top_abort_take,1207,1)
 
 test-top_queue: $(TB_BIN)
 	$(call tb_run,top_queue,1203,1)

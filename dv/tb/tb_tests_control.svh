@@ -720,6 +720,105 @@ class tb_tests_control extends tb_tests_search;
   endtask
 
   // ---------------------------------------------------------------------------
+  // top_abort_take
+  // ---------------------------------------------------------------------------
+  // Stages and pushes a job, then starts a second access gap cycles after
+  // the push, with psel held when gap is 0. The second access ends in cycle
+  // push_edge + gap + 1 and a write lands on the edge after it.
+  task push_then(job_t job, bit write, logic [11:0] addr, logic [31:0] data, int gap,
+                 output logic [31:0] rdata, output bit err, output longint push_edge);
+    job_stage(job);
+    drive_edge();
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = GA_REG_JOB_PUSH;
+    pwdata  = rng.next();
+    drive_edge();
+    penable = 1'b1;
+    @(negedge clk);
+    check(pready && !pslverr, $sformatf("push of PRN %0d waited or was refused", job.prn));
+    push_edge         = cycle + 1;
+    job.fe_at_push    = fe_next;
+    job.cycle_at_push = cycle;
+    sb_jobs.push_back(job);
+
+    drive_edge();
+    psel    = 1'b0;
+    penable = 1'b0;
+    repeat (gap) drive_edge();
+    psel   = 1'b1;
+    pwrite = write;
+    paddr  = addr;
+    pwdata = write ? data : rng.next();
+    drive_edge();
+    penable = 1'b1;
+    @(negedge clk);
+    check(pready, $sformatf("access to 0x%03h after a push had a wait state", addr));
+    rdata     = prdata;
+    err       = pslverr;
+    apb_cycle = cycle;
+    drive_edge();
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // The cycle on which the engine takes a job is found from STATUS.QUEUED,
+  // then a CTRL abort is written one cycle before it, on it and later. The
+  // job must end ABORTED in the first two cases. Later aborts may find its
+  // result being written, and once one keeps the result every later one must.
+  task test_abort_take();
+    logic [31:0] status, value;
+    bit     err;
+    longint push_edge;
+    int     take_gap = -1;
+    int     polls;
+    bit     kept_seen = 1'b0;
+
+    setup(2.5e5, 400_000, FE_NOMINAL);
+
+    // No capture is held, so a job that is not aborted ends NO_CAPTURE
+    for (int gap = 0; gap <= 8 && take_gap < 0; gap++) begin
+      push_then(quick_job(160 + gap, 1, 1, 1'b0), 1'b0, GA_REG_STATUS, 32'd0, gap, status, err,
+                push_edge);
+      expect_q.push_back(EXPECT_MODEL);
+      check(!err, "STATUS read after a push gave pslverr");
+      if (status[11:8] == 4'd0) take_gap = gap;
+      drain(1, 2000);
+    end
+    check(take_gap > 0, $sformatf("take gap %0d leaves no cycle before the take", take_gap));
+    if (take_gap <= 0) finish_test();
+    $display("ABORT  job taken in cycle push + %0d", take_gap);
+
+    for (int gap = take_gap - 2; gap <= take_gap + 6; gap++) begin
+      if (gap < 0) continue;
+      push_then(quick_job(180 + gap, 1, 1, 1'b0), 1'b1, GA_REG_CTRL, 32'd1, gap, value, err,
+                push_edge);
+      check(!err, "CTRL write after a push gave pslverr");
+      expect_q.push_back(gap + 1 <= take_gap ? EXPECT_ABORTED : EXPECT_EITHER);
+
+      polls = 0;
+      do begin
+        reg_read(GA_REG_STATUS, status);
+        polls++;
+      end while (status[1] && polls < GA_ABORT_BOUND);
+      check(!status[1], $sformatf("abort %0d cycles after the push never ended", gap + 1));
+
+      reg_read(GA_REG_RES_INFO, value);
+      $display("ABORT  in cycle push + %0d  result status %0d", gap + 1, value[1:0]);
+      if (value[1:0] != GA_ST_ABORTED) kept_seen = 1'b1;
+      else
+        check(!kept_seen, $sformatf(
+              "abort in cycle push + %0d aborted a job whose result an earlier abort kept", gap + 1
+              ));
+      drain(1, 2000);
+      reg_write(GA_REG_IRQ_STATUS, 32'h7);
+    end
+    check(kept_seen, "no abort late enough to keep the result");
+    scoreboard_empty("at the end");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // top_queue
   // ---------------------------------------------------------------------------
   task results_reach(int count, longint limit);
@@ -1977,6 +2076,7 @@ class tb_tests_control extends tb_tests_search;
     case (name)
       "top_abort": test_abort();
       "top_abort_push": test_abort_push();
+      "top_abort_take": test_abort_take();
       "top_queue": test_queue();
       "top_apb_random": test_apb_random();
       "top_reset": test_reset();

@@ -124,6 +124,7 @@ module ga_seq (
   reg                  seq_scans_done_q;
 
   reg                  seq_res_valid_q;
+  reg                  seq_res_held_q;
   reg  [          1:0] seq_res_status_q;
   reg                  seq_res_detect_q;
   reg  [ GA_BIN_W-1:0] seq_res_bin_q;
@@ -147,6 +148,11 @@ module ga_seq (
   wire seq_cap_short  = !cap_valid || (cap_len < job_len);
   wire seq_abort_new  = reg_abort && !seq_aborting_q;
   wire seq_res_accept = seq_res_valid_q && regs_res_ready;
+
+  // reg_abort arrives one cycle after the CTRL write. A result first offered
+  // on that cycle belongs to a job that was still running at the write, so
+  // it is withheld for the cycle and turned into ABORTED.
+  wire seq_res_late   = seq_abort_new && seq_res_valid_q && !seq_res_held_q;
 
   // ---------------------------------------------------------------------------
   // Cell and bin counters
@@ -185,8 +191,10 @@ module ga_seq (
       seq_scan_bin_q   <= {GA_BIN_W{1'b0}};
       seq_scans_done_q <= 1'b0;
       seq_res_valid_q  <= 1'b0;
+      seq_res_held_q   <= 1'b0;
       seq_res_status_q <= GA_ST_OK;
     end else begin
+      seq_res_held_q   <= seq_res_valid_q;
       seq_cap_start_q  <= 1'b0;
       seq_fft_start_q  <= 1'b0;
       seq_scan_start_q <= 1'b0;
@@ -195,7 +203,7 @@ module ga_seq (
       if (seq_quiet_q != {QUIET_W{1'b0}}) seq_quiet_q <= seq_quiet_q - 1'b1;
 
       if (seq_abort_new) begin
-        // A result already on offer is kept and a running job ends ABORTED
+        // A result on offer at the CTRL write is kept, a running job ends ABORTED
         seq_aborting_q   <= 1'b1;
         seq_abort_q      <= 1'b1;
         seq_quiet_q      <= QUIET_CYCLES;
@@ -208,6 +216,8 @@ module ga_seq (
             seq_busy_q      <= 1'b0;
             seq_res_valid_q <= 1'b0;
             seq_fft_code_q  <= 1'b0;
+          end else if (seq_res_late) begin
+            seq_res_status_q <= GA_ST_ABORTED;
           end
         end else if (seq_state != ST_FLUSH) begin
           seq_state        <= ST_RESULT;
@@ -356,7 +366,7 @@ module ga_seq (
   // zero fields, and a kept result is never reloaded.
   wire seq_res_load_ok = !seq_abort_new && (seq_state == ST_SETTLE);
   wire seq_res_load_zero = (seq_abort_new && seq_state != ST_RESULT && seq_state != ST_FLUSH) ||
-                           (!seq_abort_new && (seq_take || seq_flush_take));
+                           seq_res_late || (!seq_abort_new && (seq_take || seq_flush_take));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -390,7 +400,7 @@ module ga_seq (
   // can start while a result is on offer, so the tag is not copied.
   assign seq_job_pop    = seq_pop;
 
-  assign seq_res_valid  = seq_res_valid_q;
+  assign seq_res_valid  = seq_res_valid_q && !seq_res_late;
   assign seq_res_status = seq_res_status_q;
   assign seq_res_detect = seq_res_detect_q;
   assign seq_res_prn    = seq_prn_q;
