@@ -427,7 +427,10 @@ ga_seq removes it with a ``seq_job_pop`` pulse. ga_seq offers a result on
 ``seq_res_valid`` with the ``seq_res_*`` fields held until
 ``regs_res_ready`` is high on the same cycle. ``reg_abort`` (pulse) starts
 an abort. ga_seq holds ``seq_abort_busy`` until the last ABORTED result is
-accepted, then pulses ``seq_abort_done``.
+accepted, then pulses ``seq_abort_done``. ``reg_abort`` follows the CTRL
+write by one cycle. A result that ga_seq first offers on that cycle belongs
+to a job that was still running at the write, so ``seq_res_valid`` stays
+low for the cycle and the result is offered as ABORTED from the next.
 
 The queue depth, the result FIFO depth and the credit are parameters of
 ga_regs (``QUEUE_DEPTH``, ``RESULT_DEPTH`` and ``CREDIT``). ga_acq sets them

@@ -119,5 +119,6 @@ has been run on the current design, and with what outcome.
      - medium
      - An abort covers only jobs accepted before it. Pushes are refused
        until the abort is done, and STATUS.ABORT_BUSY shows it.
-     - ``top_abort_push``
+     - ``top_abort_push``, ``make formal`` (job order proof, abort_no_push
+       and abort_flushed)
      - run, passes

@@ -32,7 +32,8 @@ checker                 contents
                         of ``RES_*`` reads, port state in reset, sample
                         counter steps
 ``dv/sva/*_sva.sv``     interface and internal rules of each unit, bound
-                        into the unit
+                        into the unit, and the job order, count and abort
+                        properties of the formal proof, bound into ga_acq
 scoreboard              every result field against the model and the job,
                         result order, STATUS and IRQ_STATUS where a test
                         reads them
@@ -76,7 +77,8 @@ target                 action
 ``make coverage``      the top-level tests on a coverage build, and the
                        engine cover points of fft_p10_shift and
                        fft_code_clip, section 5
-``make formal``        SymbiYosys proof of FFT bank exclusivity, not in
+``make formal``        SymbiYosys proofs of FFT bank exclusivity and of
+                       job order and the abort bound, section 3.7, not in
                        ``TESTS``
 ``make mutants``       deliberate test bugs applied to copies of the tree,
                        each run against its test, not in ``TESTS``
@@ -177,6 +179,10 @@ top_abort             abort when idle, during a capture, in the code
                       the abort bound and a clean job afterwards
 top_abort_push        pushes and a second abort during an abort, judged
                       cycle by cycle
+top_abort_take        a CTRL abort one cycle before, on and up to seven
+                      cycles after the cycle the engine takes a job, found
+                      from STATUS.QUEUED: the job ABORTED in the first two
+                      cases, and no ABORTED result after a kept one
 top_reset             reset at random points inside a cycle, during a
                       capture, a transform, an abort and with queued jobs
                       and irq high, then a restart
@@ -243,6 +249,28 @@ top_loss_ci           two captures of the loss run, the true bin's
 
 ``top_sweep4`` runs the sweep on four instances and is kept in
 ``TESTS_LONG``, which ``make test-long`` runs.
+
+3.7 Formal proofs
+-----------------
+
+The proofs run by ``make formal`` are listed below. Their models,
+assumptions and results are given in ``dv/formal/README.rst``.
+
+====================  ========================================================
+proof                 checks
+====================  ========================================================
+fft_bank              no read and write of one FFT bank in a cycle, by
+                      k-induction at 8, 16, 32 and 2,048 points, with covers
+                      of every pass
+job_order             ga_regs and ga_seq with free APB and units: every
+                      accepted job taken, finished and read once and in
+                      order, exact counts and credit, pushes refused and the
+                      queue flushed during an abort, ABORTED status, units
+                      idle and the abort ended within 256 cycles, by
+                      k-induction with queue and FIFO depths of 2 and 4, 4
+                      and 8, and 8 and 16, with covers of full queue, full
+                      FIFO and aborts with jobs queued at depths 2 and 4
+====================  ========================================================
 
 3.6 Acceptance runs
 -------------------
