@@ -322,14 +322,14 @@ c_abort_code                abort during the code program  top_abort,
 c_abort_corr                abort during a correlation     top_abort,
                                                            top_apb_random
 c_abort_scan                abort during a scan            top_abort
-c_abort_idle                abort with no job and an       top_abort, top_regs,
-                            empty queue                    top_apb_random,
-                                                           top_regs_header
-c_abort_flush               queued job taken as ABORTED    5 tests
+c_abort_idle                abort with no job and an       5 tests
+                            empty queue
+c_abort_flush               queued job taken as ABORTED    6 tests
 c_abort_meets_take          CTRL abort write on the cycle  top_abort,
-                            a job is taken                 top_apb_random
-c_abort_blocks_take         abort on a cycle a job would   top_abort
-                            be taken
+                            a job is taken                 top_abort_take,
+                                                           top_apb_random
+c_abort_blocks_take         abort on a cycle a job would   top_abort,
+                            be taken                       top_abort_take
 c_abort_meets_result        abort with an OK result on     top_abort
                             offer
 c_abort_in_abort            CTRL abort write during an     top_abort_push
@@ -347,7 +347,7 @@ c_refuse_abort              push refused during an abort   top_abort_push,
                                                            top_apb_random
 c_queue_full                8 jobs queued                  4 tests
 c_credit_full               16 credits in use              4 tests
-c_res_read_meets_write      RES_* read in its access       9 tests
+c_res_read_meets_write      RES_* read in its access       10 tests
                             phase during a result write
 c_pop_meets_write           accepted RES_POP on the cycle  top_meetings,
                             a result is written            top_queue
@@ -358,19 +358,15 @@ c_irq_clear_meets_result    RESULT clear on the cycle a    top_no_capture,
                                                            top_apb_random
 c_fe_write_in_capture       front end register write       top_sample_rates
                             during a capture
-c_reuse_capture             job taken that reuses a valid  15 tests
+c_reuse_capture             job taken that reuses a valid  16 tests
                             capture
-c_no_capture                NO_CAPTURE result written      10 tests
-c_aborted                   ABORTED result written         5 tests
-c_detect                    OK result with DETECT          15 tests
-c_no_detect                 OK result without DETECT       9 tests
-c_bins_1                    searched job with BINS 1       14 tests
-c_bins_41                   searched job with BINS 41      top_full_grid,
-                                                           top_bins_1ms,
-                                                           top_bins_8ms,
-                                                           top_corner_signal,
-                                                           top_sweep4_ci
-c_len_1                     searched job with LEN 1        15 tests
+c_no_capture                NO_CAPTURE result written      11 tests
+c_aborted                   ABORTED result written         6 tests
+c_detect                    OK result with DETECT          16 tests
+c_no_detect                 OK result without DETECT       11 tests
+c_bins_1                    searched job with BINS 1       15 tests
+c_bins_41                   searched job with BINS 41      6 tests
+c_len_1                     searched job with LEN 1        17 tests
 c_len_8                     searched job with LEN 8        top_two_prn,
                                                            top_full_grid,
                                                            top_bins_8ms,
@@ -475,6 +471,10 @@ point                              reason
 ``ga_seq.v`` implicit else         abort arm for ST_FLUSH, which is held
                                    only with ``seq_aborting_q`` set, and
                                    that blocks ``seq_abort_new``
+``ga_seq.v`` implicit else         late-result arm: a result already on
+                                   offer when the abort arrives is accepted
+                                   on that cycle (kept_accepted of the job
+                                   order proof)
 =================================  ==========================================
 
 5.3 Figures
@@ -493,12 +493,12 @@ fe            100.0 % (24/24)       100.0 % (38/38)
 fft           100.0 % (336/336)     100.0 % (118/118)
 lib           100.0 % (2/2)         100.0 % (6/6)
 peak          100.0 % (20/20)       100.0 % (48/48)
-seq           100.0 % (58/58)       100.0 % (125/125)
-total         100.0 % (624/624)     100.0 % (421/421)
+seq           100.0 % (59/59)       100.0 % (124/124)
+total         100.0 % (625/625)     100.0 % (420/420)
 ============  ====================  ====================
 
-Without the exclusions the totals are 99.4 % (624/628) and 99.8 %
-(421/422). Every cover point is hit.
+Without the exclusions the totals are 99.4 % (625/629) and 99.5 %
+(420/422). Every cover point is hit.
 
 6 Not yet covered
 =================
@@ -526,8 +526,9 @@ The items below are outside the measurement or thinly covered.
 * A detection at THRESH 255 is reached only with accumulator words written
   through the backdoor (top_thresh_edge), because no C/A signal of the
   tests gives a first-to-second peak ratio of 15.94.
-* c_abort_in_abort is hit on one cycle of top_abort_push, c_abort_scan
-  and c_abort_meets_result on two cycles of top_abort, and
+* c_abort_in_abort is hit on one cycle of top_abort_push,
+  c_abort_meets_result on one cycle and c_abort_scan on two cycles of
+  top_abort, and
   c_fe_write_in_capture on two cycles of top_sample_rates. Each rests on
   one test, so a change to that test can lose it.
 * No cover point records a reset during a job. top_reset and

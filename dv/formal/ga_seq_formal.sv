@@ -257,12 +257,17 @@ module ga_seq_formal #(
     peak_stops : assume (peak_stop_age < STOP_CYCLES || !peak_busy);
   end
 
-  // No start during an abort, and the stop ages run ahead of the quiet count
+  // No start during an abort, and the stop ages run ahead of the quiet count.
+  // A result already on offer when the abort reaches ga_seq is accepted on
+  // that cycle, because the CTRL write leaves no push, refill or RES_* read
+  // to hold up its rows.
   wire aborting = u_seq.seq_aborting_q;
   wire [3:0] quiet = {1'b0, u_seq.seq_quiet_q};
+  wire kept_waits = u_seq.seq_abort_new && seq_res_valid && !regs_res_ready;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      kept_accepted : assert (!kept_waits);
       inv_no_start : assert (!aborting || (!seq_fft_start && !seq_scan_start && !seq_cap_start));
       inv_fft_age : assert (!aborting || seq_abort || fft_stop_age + quiet >= 4'd5);
       inv_peak_age : assert (!aborting || seq_abort || peak_stop_age + quiet >= 4'd5);
