@@ -250,6 +250,23 @@ top_loss_ci           two captures of the loss run, the true bin's
 ``top_sweep4`` runs the sweep on four instances and is kept in
 ``TESTS_LONG``, which ``make test-long`` runs.
 
+3.6 Acceptance runs
+-------------------
+
+The acceptance runs below measure the requirements' figures outside the
+per-landing checks, in eight parallel processes of the top-level testbench.
+
+====================  ========================================================
+target                measures
+====================  ========================================================
+accept-agree          200 trials at 45 dB-Hz, 41 bins at 1 ms, the block
+                      against the double-precision search on its own capture
+accept-loss           2,560 captures at 30 dB-Hz, 8 ms and three bins, the
+                      loss of the true cell's statistic and its standard error
+accept-sweep          1,000 model trials per setting of the replay table and
+                      the code spectrum width
+====================  ========================================================
+
 3.7 Formal proofs
 -----------------
 
@@ -270,23 +287,6 @@ job_order             ga_regs and ga_seq with free APB and units: every
                       k-induction with queue and FIFO depths of 2 and 4, 4
                       and 8, and 8 and 16, with covers of full queue, full
                       FIFO and aborts with jobs queued at depths 2 and 4
-====================  ========================================================
-
-3.6 Acceptance runs
--------------------
-
-The acceptance runs below measure the requirements' figures outside the
-per-landing checks, in eight parallel processes of the top-level testbench.
-
-====================  ========================================================
-target                measures
-====================  ========================================================
-accept-agree          200 trials at 45 dB-Hz, 41 bins at 1 ms, the block
-                      against the double-precision search on its own capture
-accept-loss           2,560 captures at 30 dB-Hz, 8 ms and three bins, the
-                      loss of the true cell's statistic and its standard error
-accept-sweep          1,000 model trials per setting of the replay table and
-                      the code spectrum width
 ====================  ========================================================
 
 4 Cover points
@@ -358,15 +358,15 @@ c_irq_clear_meets_result    RESULT clear on the cycle a    top_no_capture,
                                                            top_apb_random
 c_fe_write_in_capture       front end register write       top_sample_rates
                             during a capture
-c_reuse_capture             job taken that reuses a valid  16 tests
+c_reuse_capture             job taken that reuses a valid  17 tests
                             capture
 c_no_capture                NO_CAPTURE result written      11 tests
 c_aborted                   ABORTED result written         6 tests
-c_detect                    OK result with DETECT          16 tests
-c_no_detect                 OK result without DETECT       11 tests
-c_bins_1                    searched job with BINS 1       15 tests
+c_detect                    OK result with DETECT          17 tests
+c_no_detect                 OK result without DETECT       12 tests
+c_bins_1                    searched job with BINS 1       16 tests
 c_bins_41                   searched job with BINS 41      6 tests
-c_len_1                     searched job with LEN 1        17 tests
+c_len_1                     searched job with LEN 1        18 tests
 c_len_8                     searched job with LEN 8        top_two_prn,
                                                            top_full_grid,
                                                            top_bins_8ms,
@@ -481,7 +481,7 @@ point                              reason
 -----------
 
 The figures per unit are given below, as measured by ``make coverage``
-on the 23 top-level tests of section 3 that run on ``tb_ga_acq``.
+on the top-level tests of section 3 that run on ``tb_ga_acq``.
 
 ============  ====================  ====================
 unit          line                  branch
