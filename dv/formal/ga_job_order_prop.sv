@@ -283,6 +283,7 @@ module ga_job_order_prop #(
       abort_age_steps : assert (!abort_on || abort_age <= STEP_MAX * abort_results + abort_step);
       abort_jobs : assert (!abort_on || abort_results + queued + running <= QUEUE_DEPTH + 1);
       abort_no_push : assert (!abort_on || !push_ok);
+      abort_busy_status : assert (!status_read || prdata[1] == abort_on);
       abort_flushed : assert (!seq_abort_done || (queued == 0 && !running));
       abort_units_idle : assert (!seq_abort_done || (!fft_busy && !peak_busy));
       aborted_in_abort :

@@ -216,6 +216,9 @@ module ga_job_order_sva (
   a_abort_no_push :
   assert property (@(posedge clk) disable iff (!rst_n) !sva_abort_on || !push_ok);
 
+  a_abort_busy_status :
+  assert property (@(posedge clk) disable iff (!rst_n) !status_read || prdata[1] == sva_abort_on);
+
   a_abort_flushed :
   assert property (@(posedge clk) disable iff (!rst_n)
       !seq_abort_done || (sva_queued == 0 && !sva_running));
