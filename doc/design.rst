@@ -435,9 +435,9 @@ low for the cycle and the result is offered as ABORTED from the next.
 The queue depth, the result FIFO depth and the credit are parameters of
 ga_regs (``QUEUE_DEPTH``, ``RESULT_DEPTH`` and ``CREDIT``). ga_acq sets them
 to the product sizes of ga_defs.vh, and only the formal proof uses smaller
-values. The depths must be powers of two, the queue no deeper than the FIFO,
-and the credit above the queue depth and at most the FIFO depth, or
-elaboration stops.
+values. The depths must be powers of two from 2, the queue no deeper than
+the FIFO and the FIFO at most 16 deep, and the credit above the queue depth
+and at most the FIFO depth, or elaboration stops.
 
 10 Acceptance figures
 =====================
