@@ -32,7 +32,8 @@ checker                 contents
                         of ``RES_*`` reads, port state in reset, sample
                         counter steps
 ``dv/sva/*_sva.sv``     interface and internal rules of each unit, bound
-                        into the unit
+                        into the unit, and the job order, count and abort
+                        properties of the formal proof, bound into ga_acq
 scoreboard              every result field against the model and the job,
                         result order, STATUS and IRQ_STATUS where a test
                         reads them
@@ -76,7 +77,8 @@ target                 action
 ``make coverage``      the top-level tests on a coverage build, and the
                        engine cover points of fft_p10_shift and
                        fft_code_clip, section 5
-``make formal``        SymbiYosys proof of FFT bank exclusivity, not in
+``make formal``        SymbiYosys proofs of FFT bank exclusivity and of
+                       job order and the abort bound, section 3.7, not in
                        ``TESTS``
 ``make mutants``       deliberate test bugs applied to copies of the tree,
                        each run against its tests or proved equivalent,
@@ -193,6 +195,10 @@ top_abort_units       abort in a capture, the code load pass, code stages
                       specification, then the abort swept across a result
                       write and across the take of a job, every outcome
                       against the rule of interface.rst section 4.4
+top_abort_take        a CTRL abort one cycle before, on and up to seven
+                      cycles after the cycle the engine takes a job, found
+                      from STATUS.QUEUED: the job ABORTED in the first two
+                      cases, and no ABORTED result after a kept one
 top_reset             reset at random points inside a cycle, during a
                       capture, a transform, an abort and with queued jobs
                       and irq high, samples on every cycle through a reset
@@ -289,8 +295,7 @@ the netlist when it is missing or older than the RTL, then runs the tests
 below. A test fails on a mismatch, an unknown output, a missing input file
 or its cycle watchdog, and passes when it prints its ``GL PASS`` line.
 
-====================  ========================================================
-test                  contents
+====================  =================================================test                  contents
 ====================  ========================================================
 gl_reset_x            power-on reset from X with an access phase held through
                       it, pready and irq low in reset, pready, pslverr and
@@ -309,6 +314,29 @@ The expected results are written by ``dv/gl/gl_expect.c``, which is built
 on the reference model. It writes the port samples and the model's result
 for each of the first 256 samples as the capture start, and the test takes
 the entry of the time tag that the block reports.
+
+=======
+3.8 Formal proofs
+-----------------
+
+The proofs run by ``make formal`` are listed below. Their models,
+assumptions and results are given in ``dv/formal/README.rst``.
+
+====================  ========================================================
+proof                 checks
+====================  ========================================================
+fft_bank              no read and write of one FFT bank in a cycle, by
+                      k-induction at 8, 16, 32 and 2,048 points, with covers
+                      of every pass
+job_order             ga_regs and ga_seq with free APB and units: every
+                      accepted job taken, finished and read once and in
+                      order, exact counts and credit, pushes refused and the
+                      queue flushed during an abort, ABORTED status, units
+                      idle and the abort ended within 256 cycles, by
+                      k-induction with queue and FIFO depths of 2 and 4, 4
+                      and 8, and 8 and 16, with covers of full queue, full
+                      FIFO and aborts with jobs queued at depths 2 and 4
+====================  ========================================================
 
 4 Cover points
 ==============
@@ -349,9 +377,11 @@ c_abort_idle                abort with no job and an       6 tests
 c_abort_flush               queued job taken as ABORTED    7 tests
 c_abort_meets_take          CTRL abort write on the cycle  top_abort,
                             a job is taken                 top_abort_units,
+                                                           top_abort_take,
                                                            top_apb_random
 c_abort_blocks_take         abort on a cycle a job would   top_abort,
-                            be taken                       top_abort_units
+                            be taken                       top_abort_units,
+                                                           top_abort_take
 c_abort_meets_result        abort with an OK result on     top_abort,
                             offer                          top_abort_units
 c_abort_in_abort            CTRL abort write during an     top_abort_push
@@ -385,7 +415,7 @@ c_irq_clear_meets_result    RESULT clear on the cycle a    top_apb_random,
                                                            top_queue
 c_fe_write_in_capture       front end register write       top_sample_rates
                             during a capture
-c_reuse_capture             job taken that reuses a valid  15 tests
+c_reuse_capture             job taken that reuses a valid  17 tests
                             capture
 c_no_capture                NO_CAPTURE result written      12 tests
 c_aborted                   ABORTED result written         7 tests
@@ -502,6 +532,10 @@ point                              reason
 ``ga_seq.v`` implicit else         abort arm for ST_FLUSH, which is held
                                    only with ``seq_aborting_q`` set, and
                                    that blocks ``seq_abort_new``
+``ga_seq.v`` implicit else         late-result arm: a result already on
+                                   offer when the abort arrives is accepted
+                                   on that cycle (kept_accepted of the job
+                                   order proof)
 =================================  ==========================================
 
 5.3 Figures
@@ -520,12 +554,12 @@ fe            100.0 % (24/24)       100.0 % (38/38)
 fft           100.0 % (336/336)     100.0 % (118/118)
 lib           100.0 % (2/2)         100.0 % (6/6)
 peak          100.0 % (20/20)       100.0 % (48/48)
-seq           100.0 % (58/58)       100.0 % (125/125)
-total         100.0 % (624/624)     100.0 % (421/421)
+seq           100.0 % (59/59)       100.0 % (124/124)
+total         100.0 % (625/625)     100.0 % (420/420)
 ============  ====================  ====================
 
-Without the exclusions the totals are 99.4 % (624/628) and 99.8 %
-(421/422). Every cover point is hit.
+Without the exclusions the totals are 99.4 % (625/629) and 99.5 %
+(420/422). Every cover point is hit.
 
 6 Deliberate test bugs
 ======================
