@@ -245,12 +245,19 @@ An abort with no job running and an empty queue only sets ``ABORT_DONE``.
 
 The abort acts on the cycle after the write, the first cycle of
 ``ABORT_BUSY``. A job taken before that cycle is the running job, and a
-job that would be taken on it stays queued. A result is kept as computed
-when its write to the FIFO has begun by that cycle, which is the case
-exactly when ``STATUS.RESULTS`` counts it by the second cycle after the
-one the abort acts on. Its job then no longer counts as running. A job that ends at once with
-NO_CAPTURE can end this way even when it was taken on the cycle of the
-write.
+job that would be taken on it stays queued and ends ABORTED. The running
+job keeps its computed result only when the engine offered that result to
+the FIFO on or before the cycle of the write. Such a result is written as
+computed even when its FIFO write begins later, and it is counted by
+``STATUS.RESULTS`` by the second cycle after the one the abort acts on.
+Every other result of the abort is ABORTED. A job that ends at once with
+NO_CAPTURE offers its result on the cycle after it is taken, so it keeps
+NO_CAPTURE when taken before the cycle of the write and ends ABORTED when
+taken on it.
+
+A write to ``CTRL.ABORT`` whose abort would act while ``ABORT_BUSY`` is
+high has no further effect. A write on the last cycle of ``ABORT_BUSY``
+acts after the abort has ended and starts a new one.
 
 4.5 Interrupt
 -------------
@@ -274,12 +281,13 @@ push on the cycle the engine takes a job          both take effect and the
                                                   but a full queue is
                                                   counted before the take,
                                                   so that push is refused
-CTRL write on the cycle the engine takes a job    the taken job is the
-                                                  running job, see 4.4
+CTRL write on the cycle the engine takes a job    the taken job ends
+                                                  ABORTED, see 4.4
 abort while a result is being written             that result is kept as
                                                   computed, later jobs are
                                                   ABORTED, see 4.4
-abort written during an abort                     no further effect
+abort written during an abort                     no further effect,
+                                                  see 4.4
 push during an abort                              refused, see 4.3
 result write and a ``RES_*`` read                 the write goes first, the
                                                   read waits and returns the
