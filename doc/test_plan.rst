@@ -372,9 +372,9 @@ c_abort_corr                abort during a correlation     top_abort,
                                                            top_apb_random_2
 c_abort_scan                abort during a scan            top_abort,
                                                            top_abort_units
-c_abort_idle                abort with no job and an       6 tests
+c_abort_idle                abort with no job and an       7 tests
                             empty queue
-c_abort_flush               queued job taken as ABORTED    7 tests
+c_abort_flush               queued job taken as ABORTED    8 tests
 c_abort_meets_take          CTRL abort write on the cycle  top_abort,
                             a job is taken                 top_abort_units,
                                                            top_abort_take,
@@ -415,19 +415,15 @@ c_irq_clear_meets_result    RESULT clear on the cycle a    top_apb_random,
                                                            top_queue
 c_fe_write_in_capture       front end register write       top_sample_rates
                             during a capture
-c_reuse_capture             job taken that reuses a valid  17 tests
+c_reuse_capture             job taken that reuses a valid  19 tests
                             capture
-c_no_capture                NO_CAPTURE result written      12 tests
-c_aborted                   ABORTED result written         7 tests
-c_detect                    OK result with DETECT          15 tests
-c_no_detect                 OK result without DETECT       9 tests
-c_bins_1                    searched job with BINS 1       14 tests
-c_bins_41                   searched job with BINS 41      top_full_grid,
-                                                           top_bins_1ms,
-                                                           top_bins_8ms,
-                                                           top_corner_signal,
-                                                           top_sweep4_ci
-c_len_1                     searched job with LEN 1        15 tests
+c_no_capture                NO_CAPTURE result written      13 tests
+c_aborted                   ABORTED result written         8 tests
+c_detect                    OK result with DETECT          19 tests
+c_no_detect                 OK result without DETECT       13 tests
+c_bins_1                    searched job with BINS 1       18 tests
+c_bins_41                   searched job with BINS 41      6 tests
+c_len_1                     searched job with LEN 1        20 tests
 c_len_8                     searched job with LEN 8        top_two_prn,
                                                            top_full_grid,
                                                            top_bins_8ms,
