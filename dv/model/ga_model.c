@@ -500,48 +500,10 @@ static int32_t clip2047(int32_t v)
 int ga_code_program(int g2_init, ga_point cs[GA_N],
                     ga_point (*passes)[GA_N], int *shifts)
 {
-  static ga_point d[GA_N];
-  uint8_t  bits[GA_N];
-  uint32_t max;
-  int      total = 0;
-  int      s, n, j, sh;
+  uint8_t bits[GA_N];
 
-  tables_init();
-
-  /* load */
   code_sample_chips(g2_init, bits);
-  for (n = 0; n < GA_N; n++) {
-    d[n].re = bits[n] ? -8191 : 8191;
-    d[n].im = 0;
-  }
-  max = max_abs(d);
-  record_pass(passes, shifts, GA_PASS_CODE_LOAD, d, 0);
-
-  /* forward stages 1 to 10 */
-  for (s = 1; s <= 10; s++) {
-    sh = clamp_shift(bits_of(max) - 13, 2);
-    shift_all(d, sh);
-    forward_stage(d, s);
-    max    = max_abs(d);
-    total += sh;
-    record_pass(passes, shifts, GA_PASS_CODE_LOAD + s, d, sh);
-  }
-
-  /* stage 11, clip and conjugate */
-  sh = clamp_shift(bits_of(max) - 10, 6);
-  shift_all(d, sh);
-  for (j = 0; j < GA_N / 2; j++) {
-    ga_point a = d[2 * j], b = d[2 * j + 1];
-    d[2 * j].re     = clip2047(a.re + b.re);
-    d[2 * j].im     = -clip2047(a.im + b.im);
-    d[2 * j + 1].re = clip2047(a.re - b.re);
-    d[2 * j + 1].im = -clip2047(a.im - b.im);
-  }
-  total += sh;
-  record_pass(passes, shifts, GA_PASS_CODE_LAST, d, sh);
-
-  memcpy(cs, d, sizeof(d));
-  return total;
+  return ga_code_program_bits(bits, cs, passes, shifts, NULL);
 }
 
 int ga_mag_exact(ga_point z)
