@@ -69,6 +69,19 @@ synth:
 	syn/report_cells $(SYN_DIR)/reports/ihp-sg13g2/ga_acq/base/synth_stat.txt
 
 # -----------------------------------------------------------------------------
+# Layout and sign-off timing at the slow and fast corners (outside CI)
+# -----------------------------------------------------------------------------
+PNR_DIR      := $(BUILD)/pnr
+PNR_CORES    ?= $(shell nproc)
+
+.PHONY: pnr
+pnr:
+	rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
+	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(PNR_CORES) finish
+	syn/check_pnr $(PNR_DIR)
+
+# -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
 MUTANT_UNITS ?= fe capture code fft corr_acc peak seq

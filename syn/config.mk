@@ -43,8 +43,25 @@ export ADDITIONAL_FAST_LIBS = $(foreach m,$(GA_MACROS),$(GA_SRAM)/lib/$(m)_fast_
 export ADDITIONAL_GDS     = $(foreach m,$(GA_MACROS),$(GA_SRAM)/gds/$(m).gds)
 export CORNERS            = slow fast
 
-# Floorplan and layout
-export CORE_UTILIZATION   = 35
+# Floorplan
+# Two macro rows along the upper and lower core edges with the logic between
+# them. The 20 um margin holds the power ring.
+export DIE_AREA           = 0 0 2390.4 950
+export CORE_AREA          = 20 20 2370.4 930
+export MACRO_PLACEMENT_TCL = $(GA_ROOT)/syn/macro_place.tcl
+export MACRO_PLACE_HALO   = 20 20
+export TAPCELL_TCL        = $(GA_ROOT)/syn/tapcell.tcl
+export PDN_TCL            = $(GA_ROOT)/syn/pdn.tcl
+
+# The macros cover most of the upper and lower edges, so the pins go on the
+# left and right edges.
+export PLACE_PINS_ARGS    = -exclude top:* -exclude bottom:*
+
+# Placement, clock tree and routing
 export PLACE_DENSITY      = 0.60
+export TNS_END_PERCENT    = 100
 export HOLD_SLACK_MARGIN  = 0.2
 export USE_FILL           = 1
+
+# Final figures per corner for syn/check_pnr
+export POST_FINAL_REPORT_TCL = $(GA_ROOT)/syn/pnr_report.tcl
