@@ -62,12 +62,12 @@ export PLACE_DENSITY      = 0.60
 export TNS_END_PERCENT    = 100
 export USE_FILL           = 1
 
-# The routed extraction takes up to 0.26 ns of hold slack from the SRAM data
-# inputs at the fast corner against the global-route estimate, so hold is
-# repaired to 0.35 ns. The setup margin also limits the delay that hold
-# buffers may add to the APB read path.
-export HOLD_SLACK_MARGIN  = 0.35
+# The SRAM inputs get a further hold repair after clock tree synthesis.
+# The setup margin also limits the delay that hold buffers may add to the
+# APB read path.
+export HOLD_SLACK_MARGIN  = 0.2
 export SETUP_SLACK_MARGIN = 0.2
+export POST_CTS_TCL       = $(GA_ROOT)/syn/cts_hold.tcl
 
 # Final figures per corner for syn/check_pnr
 export POST_FINAL_REPORT_TCL = $(GA_ROOT)/syn/pnr_report.tcl
