@@ -14,8 +14,8 @@ proc box_mm2 { box dbu } {
 # -----------------------------------------------------------------------------
 # Area and cells
 # -----------------------------------------------------------------------------
-# Fill and decap cells are left out of the cell count.
-set physical_only [concat [find_physical_only_masters] $::env(FILL_CELLS)]
+# Fill and decap cells (spacers) are left out of the cell count.
+set physical_only [find_physical_only_masters]
 set std_cells 0
 set std_area 0.0
 set macro_cells 0
@@ -26,7 +26,10 @@ foreach inst [$block getInsts] {
   if { [$master getType] eq "BLOCK" } {
     incr macro_cells
     set macro_area [expr {$macro_area + $area}]
-  } elseif { [lsearch -exact $physical_only [$master getName]] < 0 } {
+  } elseif {
+    [$master getType] ne "CORE_SPACER"
+    && [lsearch -exact $physical_only [$master getName]] < 0
+  } {
     incr std_cells
     set std_area [expr {$std_area + $area}]
   }
