@@ -9,6 +9,8 @@ peaks and a 48-bit time tag through an APB3 register interface. The block is
 written in Verilog-2005 for IHP SG13G2 at 65.472 MHz, and four instances are
 meant to share one sample bus.
 
+Every feature of the block is built and its per-landing checks pass. The layout misses hold by 0.022 ns at the fast corner, so the block is not yet released (see the known issues).
+
 ## Block diagram
 
 ```
@@ -63,11 +65,13 @@ meant to share one sample bus.
 | `make accept-loss` | 2,560 captures at 30 dB-Hz through both whole chains, in 8 processes |
 | `make accept-sweep` | model-level disagreement of coarser replay tables and code spectra |
 | `make coverage` | line and branch coverage of the RTL over the top-level tests, and the cover points |
-| `make formal` | SymbiYosys proofs at reduced transform size |
-| `make mutants` | the rows of dv/mutants/mutants.tsv, deliberate test bugs each planted in a copy of the RTL |
+| `make formal` | SymbiYosys proofs: FFT bank exclusivity at reduced transform sizes, and job order, counts and abort bound of the registers and sequencer at reduced queue and FIFO depths |
+| `make mutants` | the rows of dv/mutants/mutants.tsv, deliberate test bugs each planted in a copy of the RTL, run against their tests or proved equivalent (eqy, or a SymbiYosys miter) |
 | `make synth` | OpenROAD flow synthesis on IHP SG13G2, cells per unit and slow-corner timing of the netlist |
+| `make pnr` | OpenROAD flow layout of the whole block on IHP SG13G2 (it is under 40,000 cells, so it is not split), then syn/check_pnr on the final reports: routing, router DRC, and setup and hold slack at the slow and fast corners |
+| `make gl` | gate-level tests of the synthesized netlist in Icarus with the PDK's cell and SRAM models: reset from X, and the single-bin job against the model (synthesizes first if needed) |
 
-The test command of this repository is `make ci`, run by `.ci/run`. It needs Verilator 5, Yosys with read_slang, SymbiYosys, slang, Verible, gcc and python3 with NumPy.
+The test command of this repository is `make ci`, run by `.ci/run`. It needs Verilator 5, Yosys with read_slang, SymbiYosys with eqy, yices and bitwuzla, slang, Verible, gcc and python3 with NumPy. `make synth`, `make pnr` and `make gl` also need the OpenROAD flow scripts (FLOW_HOME), the IHP SG13G2 PDK (PDK_ROOT) and Icarus Verilog 13.
 
 ## Measured results
 
@@ -78,18 +82,28 @@ Each figure below was measured by the make target named with it. The requirement
 | cycles per (PRN, bin, ms) cell, 8 jobs of 41 bins at 1 ms, capture included | 23,336 | at most 24,576 | `make test-top_sweep4_ci` (one instance), `make test-long` (four instances, same figure) |
 | correlation program, start to done | 22,803 cycles | | `make test-fft_cycles` |
 | code program, start to done | 12,435 cycles | | `make test-fft_cycles` |
-| standard cells per instance, SRAM macros excluded | 29,245 | under 30,000 | `make synth` |
+| standard cells per instance, SRAM macros excluded | 29,303 | under 30,000 | `make synth` |
 | worst slow-corner setup slack at 65.472 MHz, netlist before placement | +4.20 ns | no negative slack | `make synth` |
+| layout: die and core area per instance | 2.271 mm2 (2,390 x 950 um) and 2.132 mm2 | | `make pnr` |
+| layout: utilization, cells and macros over core | 72.3% | | `make pnr` |
+| layout: standard cells after layout, macros, fill and decap apart | 39,912 | | `make pnr` |
+| layout: nets routed, router DRC violations | 40,220 of 40,220, 0 | every net routed, no violation | `make pnr` |
+| layout: worst setup slack, slow and fast corner | +0.777 ns, +3.763 ns | no negative slack | `make pnr` |
+| layout: worst hold slack, slow and fast corner | +0.358 ns, -0.022 ns (one endpoint) | no negative slack | `make pnr` |
 | abort to ABORT_DONE, one job running and seven queued | 27 cycles | at most 256 (specification) | `make test-top_abort` |
+| abort bound for any state, registers and sequencer | at most 8 x (queue depth + 2) = 80 cycles, proved | at most 256 (specification) | `make formal` |
 | forward then inverse transform error | within 2 + M/128 | specification bound | `make test-fft_inverse` |
 | code phase and bin agreeing with the double-precision search, 200 captures at 45 dB-Hz, 41 bins | 200 of 200 (100%) | at least 99% | `make accept-agree` |
 | implementation loss at 30 dB-Hz, 8 ms, three bins, 2,560 captures | 0.064 dB, standard error 0.075 dB | at most 0.5 dB, standard error below 0.1 dB | `make accept-loss` |
 | disagreement added by the replay table (32, 256, 1,024 phases) and the code spectrum (8, 12 bits), 1,000 trials each | 7.0%, 0.8%, 0.1%; 1.1%, 0% | | `make accept-sweep` |
-| RTL line and branch coverage over the top-level tests, after listed exclusions | 100% and 100% (99.4% and 99.8% before) | 90% | `make coverage` |
+| RTL line and branch coverage over the top-level tests, after listed exclusions | 100% and 100% (99.4% and 99.5% before) | 90% | `make coverage` |
 | FFT bank exclusivity | proved by k-induction at 8, 16, 32 and 2,048 points | SymbiYosys proof at reduced size | `make formal` |
-| deliberate test bugs (mutants) | 26 of 30 killed, 1 proved equivalent by eqy, 2 waived, 1 open | every row killed or proved, at most two waived | `make mutants` |
+| every accepted job yields exactly one result, in order, with exact counts and credit | proved by k-induction (depth 10) at queue and FIFO depths 2 and 4, 4 and 8, and 8 and 16 | SymbiYosys proof at reduced size | `make formal` |
+| deliberate test bugs (mutants) | 26 of 30 killed, 2 proved equivalent (M18 by eqy, M13 by a SymbiYosys miter at 2,048 points), 2 waived, none open | every row killed or proved, at most two waived | `make mutants` |
+| synthesized netlist of 29,303 cells, the job of top_single_bin at seed 101 | every result register equal to the model | the netlist passes one top-level test | `make test-gl_single_bin` |
+| synthesized netlist started from X | pready and irq low in reset, pready, pslverr and irq known in every cycle after the release, first read known, an access in the first cycle out of reset | every control output known after reset | `make test-gl_reset_x` |
 
-The cells per unit from `make synth` are: transform engine 13,094, capture 3,687, accumulator 3,667, peak search 3,089, registers 2,243, front end 2,099, sequencer 943, code unit 420.
+The cells per unit from `make synth` are: transform engine 13,093, capture 3,725, accumulator 3,667, peak search 3,101, registers 2,243, front end 2,099, sequencer 952, code unit 420, reset synchronizer 3.
 
 ## Known issues
 
@@ -98,12 +112,19 @@ Each line names an open item and its reason.
 - The agreement, loss and sweep runs are outside CI (about 4, 15 and 1 minutes on 8 cores). CI runs their subsets `top_agree_ci` and `top_loss_ci`, which check bit-exactness but do not judge the figures.
 - The loss run drives one port sample per cycle instead of one in four to halve its simulation time. The port samples, and so both chains' inputs, are the same as at the nominal rate.
 - The RTL check of the noiseless correlation peak against the direct time-domain sum uses a bound carried over from the transform error bound by argument, not by proof, and about 100 times the error seen.
-- The layout run (`make pnr`) and the gate-level test of the synthesized netlist are not built yet. The timing above is of the netlist before placement, without wire load, clock tree or hold analysis.
+- `make pnr` fails: hold slack at the fast corner is -0.022 ns at one endpoint, the data input A_DIN[13] of the capture RAM, on the long net from the front end to the far macro. The flow repairs hold on estimated wire loads, and the routed extraction gives this net 0.26 to 0.44 ns less hold slack than the estimate. This is the better of two layout runs (the first ended at -0.057 ns). A hold repair after routing on the extracted loads, or the capture RAM placed nearer the front end, was not tried. Every other criterion of the layout passes. Because of this miss the block is not released, although the ID register already reads version 1.0.
+- The layout figures are of the design before the last sequencer change (one flop and a few gates for the late-result case of an abort). `make pnr` was not run again after it. The flow's KLayout DRC and LVS were not run.
+- The layout holds about 39,900 standard cells against 29,303 at synthesis, because hold repair adds over 6,000 delay cells. The limit of 30,000 is judged on the synthesized netlist (`make synth`).
+- The APB read path from paddr to prdata has the least setup slack after layout (+0.777 ns at the slow corner), because hold delay cells on the paddr inputs lengthen it. Registering prdata would add a wait state that the interface does not allow on most reads.
 - The four-instance cold-start sweep takes about 90 s and runs only in `make test-long`. CI runs the same eight jobs on one instance.
-- A detection at THRESH 255 (ratio 15.94) is never reached with C/A signals, whose first-to-second peak ratio stays below about 16, so only its negative side is tested.
-- The P10 shift of 3 and the clipping of the code spectrum are never reached in the tests. No G2 state produces the clip, and the P10 case needs two inputs at the limit in one butterfly.
-- Mutant M13 survives every test and is listed in dv/mutants/open.txt. By reasoning it cannot change any output (the bit it sets is masked or shifted out wherever it could matter), but eqy cannot prove it, and the two waivers allowed are taken by M03 and M06, so the mutant rule is not met.
-- The SymbiYosys proof of job order through the queue and the result FIFO at reduced depths is not built. The rule is checked by the scoreboard of every top-level test and by SVA in simulation only.
-- Verilator counts 624 line points in the RTL, 389 of them in the two generated tables, so the line figure weighs the tables heavily. Coverage exclusions are matched by line number and must be checked after every RTL edit (a stale one fails the target).
+- A detection at THRESH 255 (ratio 15.94) is reached only with accumulator words written through the backdoor (`make test-top_thresh_edge`), because no C/A signal in the tests gives a first-to-second peak ratio that large.
+- The code spectrum clip cannot be reached through a job. The bit-exact code program of all 1,024 G2 states never clips, and its largest stored component is 1,711 of 2,047 (`make test-model_code_clip`). It is reached only in the transform testbench with chip sequences driven on the code stream (`make test-fft_code_clip`), on real components only.
+- The P10 shift of 3 is reached only in the transform testbench with crafted replay points (`make test-fft_p10_shift`). Whether any capture and carrier word gives it at the top level was not searched.
+- The job order proof tracks one job by its PRN label and checks the status of each result. The other job and result fields, the interrupt and a reset in mid-traffic are checked in simulation only. Its covers run at queue depth 2 and FIFO depth 4 only, because a full FIFO at product size needs 16 jobs from reset.
+- The job order invariants name internal registers of ga_regs and ga_seq, so an RTL change there leaves the proof failing until they are updated.
+- A result first offered on the cycle an abort acts is simulated only for a NO_CAPTURE job (`make test-top_abort_take`). The same case with an OK result is covered by the formal proof only.
+- The mutant miter of the transform engine covers changes in ga_fft.v only, and it replaces the bank SRAMs and the complex multiplier by free outputs shared by both copies. That cut rests on a written argument, not on a proof.
+- The gate-level tests run without the specify blocks of the cell and macro models, so they check function and reset from X, not timing. The single-bin job takes about 7 minutes in Icarus, so `make gl` is outside CI. Its job does not detect at 45 dB-Hz and 1 ms, so it checks bit-exactness against the model, not acquisition. The assertions of the Verilator testbench do not run on the netlist.
+- Verilator counts 625 line points in the RTL, 389 of them in the two generated tables, so the line figure weighs the tables heavily. Coverage exclusions are matched by line number and must be checked after every RTL edit (a stale one fails the target).
 - The invariants that close the bank proof encode the current pipeline schedule of the transform engine, so a retimed engine makes the proof undecided (a failure) until they are updated.
 - RES_* reads reach the 4-wait-state limit of the specification when they meet a result write and a job take, which leaves no margin.
