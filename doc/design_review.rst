@@ -65,7 +65,8 @@ has been run on the current design, and with what outcome.
      - low
      - A detection needs a non-zero first peak and status OK.
      - ``top_no_capture``, ``top_corner_levels``, ``top_abort``,
-       ``top_peak_ties``
+       ``top_peak_ties``, ``top_thresh_edge`` (both sides of THRESH 255
+       and THRESH 0, and all-zero words)
      - run, passes
    * - R6
      - The rule that no logic reads a word not written by the current job
@@ -121,4 +122,17 @@ has been run on the current design, and with what outcome.
        until the abort is done, and STATUS.ABORT_BUSY shows it.
      - ``top_abort_push``, ``make formal`` (job order proof, abort_no_push
        and abort_flushed)
+     - run, passes
+   * - R12
+     - A CTRL abort written on the cycle the engine takes a job, or on the
+       cycle a search ends, meets the result as it is first offered. The
+       result was kept as computed (NO_CAPTURE or OK) although the job was
+       still running at the write. Found by the job order proof, not by the
+       plan review.
+     - medium
+     - A result first offered on the cycle the abort acts is held for that
+       cycle and written as ABORTED. The rule is stated in the interface
+       specification, section 4.4.
+     - ``make formal`` (job order proof), ``top_abort_take``,
+       ``top_abort_units``
      - run, passes

@@ -295,7 +295,8 @@ the netlist when it is missing or older than the RTL, then runs the tests
 below. A test fails on a mismatch, an unknown output, a missing input file
 or its cycle watchdog, and passes when it prints its ``GL PASS`` line.
 
-====================  =================================================test                  contents
+====================  ========================================================
+test                  contents
 ====================  ========================================================
 gl_reset_x            power-on reset from X with an access phase held through
                       it, pready and irq low in reset, pready, pslverr and
@@ -315,7 +316,6 @@ on the reference model. It writes the port samples and the model's result
 for each of the first 256 samples as the capture start, and the test takes
 the entry of the time tag that the block reports.
 
-=======
 3.8 Formal proofs
 -----------------
 
