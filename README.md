@@ -127,4 +127,5 @@ Each line names an open item and its reason.
 - The gate-level tests run without the specify blocks of the cell and macro models, so they check function and reset from X, not timing. The single-bin job takes about 7 minutes in Icarus, so `make gl` is outside CI. Its job does not detect at 45 dB-Hz and 1 ms, so it checks bit-exactness against the model, not acquisition. The assertions of the Verilator testbench do not run on the netlist.
 - Verilator counts 625 line points in the RTL, 389 of them in the two generated tables, so the line figure weighs the tables heavily. Coverage exclusions are matched by line number and must be checked after every RTL edit (a stale one fails the target).
 - The invariants that close the bank proof encode the current pipeline schedule of the transform engine, so a retimed engine makes the proof undecided (a failure) until they are updated.
+- The specification says a job without a usable capture ends at once with NO_CAPTURE but gives no cycle figure. `make test-top_abort_units` sees the result written 4 cycles after the push, and the tests allow up to 1,000 cycles.
 - RES_* reads reach the 4-wait-state limit of the specification when they meet a result write and a job take, which leaves no margin.
