@@ -60,6 +60,7 @@ export PLACE_PINS_ARGS    = -exclude top:* -exclude bottom:*
 # Placement, clock tree and routing
 export PLACE_DENSITY      = 0.60
 export TNS_END_PERCENT    = 100
+export PRE_DETAIL_PLACE_TCL = $(GA_ROOT)/syn/macro_inputs.tcl
 export USE_FILL           = 1
 
 # The SRAM inputs get a further hold repair after clock tree synthesis.

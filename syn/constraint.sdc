@@ -6,7 +6,11 @@ current_design ga_acq
 
 set clk_period 15.27
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 0.3 [get_clocks clk]
+set_clock_uncertainty -setup 0.3 [get_clocks clk]
+
+# Hold is checked on one clock edge at launch and capture, where cycle jitter
+# does not apply, so it carries skew margin only.
+set_clock_uncertainty -hold 0.1 [get_clocks clk]
 
 # Ports
 # rst_n is asynchronous and synchronized inside, so it is not timed.

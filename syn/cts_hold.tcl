@@ -2,10 +2,11 @@
 # cts_hold.tcl : extra hold margin at the SRAM inputs
 # =============================================================================
 
-# The routed extraction takes up to 0.26 ns of hold slack from the SRAM data
-# inputs at the fast corner against the placement estimate. The macro inputs
-# are therefore repaired once more with 0.2 ns more hold uncertainty at the
-# macro clock pins, which is removed before the constraints are written.
+# The routed extraction took up to 0.44 ns of hold slack from SRAM inputs on
+# long nets at the fast corner against the placement estimate. The macro
+# inputs are therefore repaired once more with 0.4 ns more hold uncertainty
+# at the macro clock pins than the SDC gives, which is removed before the
+# constraints are written.
 set macro_clocks [get_pins -of_objects \
   [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13_*"] -filter "name == A_CLK"]
 set_clock_uncertainty -hold 0.5 $macro_clocks

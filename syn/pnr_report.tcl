@@ -18,6 +18,7 @@ proc box_mm2 { box dbu } {
 set physical_only [find_physical_only_masters]
 set std_cells 0
 set std_area 0.0
+set hold_cells 0
 set macro_cells 0
 set macro_area 0.0
 foreach inst [$block getInsts] {
@@ -32,6 +33,9 @@ foreach inst [$block getInsts] {
   } {
     incr std_cells
     set std_area [expr {$std_area + $area}]
+    if { [regexp {(^|/)hold[0-9]+$} [$inst getName]] } {
+      incr hold_cells
+    }
   }
 }
 set core_area [box_mm2 [$block getCoreArea] $dbu]
@@ -43,6 +47,7 @@ puts $out [format "macro_cells         %d" $macro_cells]
 puts $out [format "macro_area_mm2      %.4f" $macro_area]
 puts $out [format "std_cells           %d" $std_cells]
 puts $out [format "std_cell_area_mm2   %.4f" $std_area]
+puts $out [format "hold_cells          %d" $hold_cells]
 puts $out [format "utilization_pct     %.1f" \
   [expr {100.0 * ($std_area + $macro_area) / $core_area}]]
 

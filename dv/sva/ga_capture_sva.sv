@@ -21,6 +21,7 @@ module ga_capture_sva (
     input logic        ram_en,
     input logic        ram_we,
     input logic [11:0] ram_addr,
+    input logic        cap_wr_go,
     input logic        rep_rd_go,
     input logic        rep_run_q,
     input logic        rep_beat_pre_q,
@@ -80,11 +81,13 @@ module ga_capture_sva (
   a_no_read_in_capture :
   assert property (@(posedge clk) disable iff (!rst_n) !(sva_rd && cap_busy));
 
+  // The macro inputs are registered, so a write reaches the RAM one cycle
+  // after the capture asked for it.
   a_no_write_outside_capture :
-  assert property (@(posedge clk) disable iff (!rst_n) !sva_wr || cap_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) !sva_wr || $past(cap_busy));
 
   a_no_read_write_clash :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rep_rd_go && sva_wr));
+  assert property (@(posedge clk) disable iff (!rst_n) !(rep_rd_go && cap_wr_go));
 
   a_read_inside_capture :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -148,9 +151,10 @@ bind ga_capture ga_capture_sva u_ga_capture_sva (
     .seq_cell_freq (seq_cell_freq),
     .fft_rep_start (fft_rep_start),
     .cap_rep_valid (cap_rep_valid),
-    .ram_en        (ram_en),
-    .ram_we        (cap_wr_go),
-    .ram_addr      (ram_addr),
+    .ram_en        (ram_en_q),
+    .ram_we        (ram_we_q),
+    .ram_addr      (ram_addr_q),
+    .cap_wr_go     (cap_wr_go),
     .rep_rd_go     (rep_rd_go),
     .rep_run_q     (rep_run_q),
     .rep_beat_pre_q(rep_beat_pre_q),

@@ -153,20 +153,44 @@ module ga_capture (
   // ---------------------------------------------------------------------------
   // Capture RAM
   // ---------------------------------------------------------------------------
-  wire                 ram_en = cap_wr_go | rep_rd_go;
+  // Every macro input comes straight from a flop here, so that the layout can
+  // place the flops beside the macro. The front end sits at the far side of
+  // the block, and its long net gave the macro inputs less hold slack after
+  // routing than the placement estimate.
+  wire                 ram_en = cap_wr_go | (rep_rd_go & ~rep_stop);
   wire [GA_CAP_AW-1:0] ram_addr = cap_wr_go ? cap_word_q : rep_rd_addr;
   wire [   CAP_DW-1:0] ram_wdata = {fe_smp, cap_pack_q};
   wire [   CAP_DW-1:0] ram_rdata;
+
+  reg                  ram_en_q;
+  reg                  ram_we_q;
+  reg  [GA_CAP_AW-1:0] ram_addr_q;
+  reg  [   CAP_DW-1:0] ram_wdata_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_en_q <= 1'b0;
+      ram_we_q <= 1'b0;
+    end else begin
+      ram_en_q <= ram_en;
+      ram_we_q <= cap_wr_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    ram_addr_q  <= ram_addr;
+    ram_wdata_q <= ram_wdata;
+  end
 
   ga_sram_1p #(
       .AW(GA_CAP_AW),
       .DW(CAP_DW)
   ) u_ram (
       .clk      (clk),
-      .ram_en   (ram_en),
-      .ram_we   (cap_wr_go),
-      .ram_addr (ram_addr),
-      .ram_wdata(ram_wdata),
+      .ram_en   (ram_en_q),
+      .ram_we   (ram_we_q),
+      .ram_addr (ram_addr_q),
+      .ram_wdata(ram_wdata_q),
       .ram_rdata(ram_rdata)
   );
 
@@ -175,6 +199,8 @@ module ga_capture (
   // ---------------------------------------------------------------------------
   // The word of x_n is held one cycle until the word of x_n+1024 arrives,
   // then both are loaded and shifted out one sample per beat.
+  reg              rep_rd_s0;
+  reg              rep_rd_b_s0;
   reg              rep_rd_s1;
   reg              rep_rd_b_s1;
   reg              rep_rd_s2;
@@ -186,13 +212,17 @@ module ga_capture (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rep_rd_s0   <= 1'b0;
+      rep_rd_b_s0 <= 1'b0;
       rep_rd_s1   <= 1'b0;
       rep_rd_b_s1 <= 1'b0;
       rep_rd_s2   <= 1'b0;
       rep_rd_b_s2 <= 1'b0;
     end else begin
-      rep_rd_s1   <= rep_rd_go & ~rep_stop;
-      rep_rd_b_s1 <= rep_rd_b;
+      rep_rd_s0   <= rep_rd_go & ~rep_stop;
+      rep_rd_b_s0 <= rep_rd_b;
+      rep_rd_s1   <= rep_rd_s0 & ~rep_stop;
+      rep_rd_b_s1 <= rep_rd_b_s0;
       rep_rd_s2   <= rep_rd_s1 & ~rep_stop;
       rep_rd_b_s2 <= rep_rd_b_s1;
     end
@@ -219,8 +249,9 @@ module ga_capture (
   // ---------------------------------------------------------------------------
   // Beat pipeline
   // ---------------------------------------------------------------------------
-  // Beat n enters stage 0 two cycles after replay cycle n, which puts it in
+  // Beat n enters stage 0 three cycles after replay cycle n, which puts it in
   // stage 2 together with its samples.
+  reg rep_beat_rd_q;
   reg rep_beat_pre_q;
   reg rep_beat_s0;
   reg rep_beat_s1;
@@ -230,6 +261,7 @@ module ga_capture (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rep_beat_rd_q  <= 1'b0;
       rep_beat_pre_q <= 1'b0;
       rep_beat_s0    <= 1'b0;
       rep_beat_s1    <= 1'b0;
@@ -237,6 +269,7 @@ module ga_capture (
       rep_beat_s3    <= 1'b0;
       rep_beat_s4    <= 1'b0;
     end else if (rep_stop) begin
+      rep_beat_rd_q  <= 1'b0;
       rep_beat_pre_q <= 1'b0;
       rep_beat_s0    <= 1'b0;
       rep_beat_s1    <= 1'b0;
@@ -244,7 +277,8 @@ module ga_capture (
       rep_beat_s3    <= 1'b0;
       rep_beat_s4    <= 1'b0;
     end else begin
-      rep_beat_pre_q <= rep_run_q;
+      rep_beat_rd_q  <= rep_run_q;
+      rep_beat_pre_q <= rep_beat_rd_q;
       rep_beat_s0    <= rep_beat_pre_q;
       rep_beat_s1    <= rep_beat_s0;
       rep_beat_s2    <= rep_beat_s1;
