@@ -419,6 +419,12 @@ state and latches ``fe_tag`` on the first accepted port sample after
 ``cap_fe_run`` rises. A ``seq_abort`` during a capture leaves
 ``cap_valid`` clear.
 
+Every input of the capture RAM is driven by a flop of ga_capture, so a
+word is written one cycle after its last sample arrives and a replay read
+reaches the RAM one cycle after its address is formed. The flops are
+placed beside the macro in the layout, because the front end sits at the
+far side of the block.
+
 9.8 Job queue and results
 -------------------------
 
