@@ -3,13 +3,13 @@
 # =============================================================================
 
 # A cell that drives one SRAM input pin and nothing else is moved to just
-# outside the macro halo in front of its pin, before detailed placement
+# outside the macro edge in front of its pin, before detailed placement
 # legalizes it. Global placement leaves such flops anywhere on the line to
 # their source, and the long routed net then took more hold slack than its
 # placement estimate.
 set block [ord::get_db_block]
 set dbu   [$block getDbUnitsPerMicron]
-set halo  [expr {round(([lindex $::env(MACRO_PLACE_HALO) 1] + 2.0) * $dbu)}]
+set gap   [expr {round(2.0 * $dbu)}]
 set moved 0
 
 foreach macro [$block getInsts] {
@@ -45,9 +45,9 @@ foreach macro [$block getInsts] {
     set pin_box [$pin getBBox]
     set x [expr {([$pin_box xMin] + [$pin_box xMax]) / 2}]
     if { [$pin_box yMin] - [$box yMin] < [$box yMax] - [$pin_box yMax] } {
-      set y [expr {[$box yMin] - $halo - [[$driver getMaster] getHeight]}]
+      set y [expr {[$box yMin] - $gap - [[$driver getMaster] getHeight]}]
     } else {
-      set y [expr {[$box yMax] + $halo}]
+      set y [expr {[$box yMax] + $gap}]
     }
     $driver setLocation $x $y
     incr moved
