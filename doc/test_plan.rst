@@ -205,6 +205,14 @@ top_reset             reset at random points inside a cycle, during a
                       and its release, then a restart
 top_reset_midjob      reset during a capture and during a search, then jobs
                       that must see no capture and compute from fresh data
+top_capture_edges     seq_abort aimed at single cycles: a capture write, the
+                      cycle that write reaches the capture RAM, the cycles
+                      around the last take (dropped up to it, kept from the
+                      cycle after it), the two cycles before the replay,
+                      replay cycles 0 to 4, 514 to 517 and 1019 to 1027,
+                      and rst_n falling on a write request and on the
+                      cycle after it, each followed by a search of the kept
+                      or a new capture against the model
 ====================  ========================================================
 
 3.5 Acquisition

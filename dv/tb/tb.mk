@@ -62,10 +62,11 @@ define tb_run
 endef
 
 TESTS += top_single_bin top_regs top_no_capture top_two_prn top_sample_rates top_meetings \
-         top_reset_midjob top_full_grid
+         top_reset_midjob top_full_grid top_capture_edges
 
 .PHONY: test-top_single_bin test-top_regs test-top_no_capture test-top_two_prn \
-        test-top_sample_rates test-top_meetings test-top_reset_midjob test-top_full_grid
+        test-top_sample_rates test-top_meetings test-top_reset_midjob test-top_full_grid \
+        test-top_capture_edges
 
 test-top_single_bin: $(TB_BIN)
 	$(call tb_run,top_single_bin,101,1)
@@ -90,6 +91,9 @@ test-top_reset_midjob: $(TB_BIN)
 
 test-top_full_grid: $(TB_BIN)
 	$(call tb_run,top_full_grid,808,1)
+
+test-top_capture_edges: $(TB_BIN)
+	$(call tb_run,top_capture_edges,909,1)
 
 # Build step alone, used by the mutant runner
 build-top_%: $(TB_BIN)

@@ -2667,6 +2667,264 @@ class tb_tests_control extends tb_tests_search;
   endtask
 
   // ---------------------------------------------------------------------------
+  // top_capture_edges
+  // ---------------------------------------------------------------------------
+  // Aborts and resets aimed at single cycles of a capture and of a replay.
+  // The takes of ga_capture (fe_smp_valid with cap_fe_run), cap_done,
+  // fft_rep_start and seq_abort are read through the hierarchy to aim each
+  // request and to confirm the cycle it landed on. Every outcome follows
+  // section 9.7 of the design specification, and every kept capture and
+  // every search after a request is checked against the model.
+  // verilog_format: off
+  localparam integer CAP_SAMPLES = 2048;
+  localparam integer LAST_TAKE   = CAP_SAMPLES - 1;
+  localparam integer MID_WRITE   = 1023;               // fourth sample of word 255
+
+  bit     edge_watch_on = 1'b0;
+  bit     edge_run_q    = 1'b0;
+  int     edge_runs     = 0;
+  longint edge_takes    [$];
+  longint edge_aborts   [$];
+  longint edge_reps     [$];
+  longint edge_done     = -1;
+  longint take_ref      [$];
+  longint abort_lag     = 0;
+  longint rep_lag       = 0;
+  // verilog_format: on
+
+  task edge_watch_start();
+    if (edge_watch_on) return;
+    edge_watch_on = 1'b1;
+    fork
+      forever begin
+        @(negedge clk);
+        if (`TB_DUT.cap_fe_run && !edge_run_q) begin
+          edge_takes.delete();
+          edge_runs++;
+        end
+        edge_run_q = `TB_DUT.cap_fe_run;
+        if (`TB_DUT.cap_fe_run && `TB_DUT.fe_smp_valid) edge_takes.push_back(cycle);
+        if (`TB_DUT.cap_done) edge_done = cycle;
+        if (`TB_DUT.seq_abort) edge_aborts.push_back(cycle);
+        if (`TB_DUT.fft_rep_start) edge_reps.push_back(cycle);
+      end
+    join_none
+  endtask
+
+  function string edge_label(string what, int index, int delta);
+    return $sformatf("%s %0d%s%0d", what, index, delta < 0 ? "" : "+", delta);
+  endfunction
+
+  // Waits for the first take of the capture started after runs_before.
+  task first_take_wait(int runs_before, string phase, output longint first);
+    longint start = cycle;
+    while (edge_runs <= runs_before || edge_takes.size() == 0) begin
+      @(negedge clk);
+      if (cycle - start > 10_000) begin
+        check(0, {phase, ": no sample taken within 10000 cycles of the push"});
+        first = -1;
+        return;
+      end
+    end
+    first = edge_takes[0];
+  endtask
+
+  // The takes up to the request must follow the cadence of the reference
+  // capture, or the request was aimed at the wrong cycle.
+  function void cadence_check(string phase, longint first, int upto);
+    check(edge_takes.size() > upto, $sformatf(
+          "%s: %0d takes seen, the aim needs take %0d", phase, edge_takes.size(), upto));
+    if (edge_takes.size() > upto)
+      check_eq({phase, ": cycle of the aimed take"}, edge_takes[upto], first + take_ref[upto]);
+  endfunction
+
+  // Writes CTRL so that seq_abort is high on cycle target, then lets the
+  // abort finish.
+  task abort_on(longint target, string phase);
+    logic [31:0] status;
+    bit          err;
+    int          seen = edge_aborts.size();
+
+    write_at(target - abort_lag, GA_REG_CTRL, 32'd1, err);
+    check(!err, {phase, ": CTRL write gave pslverr"});
+    idle(GA_ABORT_BOUND);
+    check_eq({phase, ": seq_abort pulses"}, edge_aborts.size() - seen, 1);
+    if (edge_aborts.size() > seen)
+      check_eq({phase, ": cycle of seq_abort"}, edge_aborts[seen], target);
+    reg_read(GA_REG_STATUS, status);
+    check(!status[1], {phase, ": ABORT_BUSY high after the abort bound"});
+    reg_write(GA_REG_IRQ_STATUS, 32'h7);
+  endtask
+
+  // A 1 ms capture job aborted delta cycles from take index. The capture is
+  // complete from the cycle after its last take, so only an abort from that
+  // cycle on may keep it, and a kept capture must be the whole one.
+  task abort_at_take(int index, int delta);
+    string        phase = edge_label("abort at take", index, delta);
+    string        outcome;
+    logic  [31:0] status;
+    res_t         res;
+    job_t         job = sat_search(1, 1, 1'b1);
+    longint first, target, tag, first_sample;
+    int runs = edge_runs;
+    bit keep;
+
+    job_stage(job);
+    push_staged(job, EXPECT_ABORTED);
+    first_sample = apb_fe_next;
+    first_take_wait(runs, phase, first);
+    if (first < 0) return;
+    target = first + take_ref[index] + delta;
+    keep   = target >= first + take_ref[LAST_TAKE] + 1;
+    abort_on(target, phase);
+    cadence_check(phase, first, delta < 0 ? index - 1 : index);
+    drain(1, 1000);
+
+    reg_read(GA_REG_STATUS, status);
+    check_eq({phase, ": CAP_VALID"}, status[2], keep);
+    check_eq({phase, ": CAP_LEN"}, status[6:3], keep ? 1 : 0);
+    outcome = status[2] ? "kept" : "dropped";
+    $display("EDGES  %-26s seq_abort on cycle %0d, capture %s", phase, target, outcome);
+
+    push(sat_search(1, 1, 1'b0), EXPECT_MODEL);
+    if (status[2]) begin
+      results_reach(1, 100_000);
+      result_read(res);
+      tag = {res.tag_hi[15:0], res.tag_lo};
+      check(tag >= first_sample && tag <= first_sample + TAG_SLACK, $sformatf(
+            "%s: tag 0x%0h of the kept capture is not the aborted job's (0x%0h)",
+            phase,
+            tag,
+            first_sample
+            ));
+      model_capture(tag, 1);
+      sb_cap_valid = 1'b1;
+      sb_cap_len   = 1;
+      sb_cap_tag   = tag;
+      outcome_check(res);
+      result_pop();
+    end else begin
+      sb_cap_valid = 1'b0;
+      drain(1, 1000);
+    end
+    scoreboard_empty({"after the ", phase});
+  endtask
+
+  // A reuse job aborted on cycle n of its first replay, n = 0 being the
+  // cycle after fft_rep_start, then a search of the same capture. An abort
+  // before the cycle of fft_rep_start must leave no replay start behind.
+  task abort_replay(int n);
+    string phase = $sformatf("abort at replay cycle %0d", n);
+    job_t  job = sat_search(1, 1, 1'b0);
+    longint push_edge, start;
+
+    job_stage(job);
+    edge_reps.delete();
+    push_staged(job, EXPECT_ABORTED);
+    push_edge = apb_cycle + 1;
+    start = push_edge + rep_lag;
+    abort_on(start + 1 + n, phase);
+    if (n < -1)
+      check_eq({phase, ": fft_rep_start pulses after an abort ahead of the replay"},
+               edge_reps.size(), 0);
+    else
+      check(edge_reps.size() == 1 && edge_reps[0] == start, $sformatf(
+            "%s: fft_rep_start not on cycle %0d alone", phase, start));
+    $display("EDGES  %-26s seq_abort on cycle %0d, fft_rep_start %s %0d", phase, start + 1 + n,
+             n < -1 ? "planned for" : "on", start);
+    drain(1, 1000);
+    push(sat_search(1, 1, 1'b0), EXPECT_MODEL);
+    drain(1, 100_000);
+    scoreboard_empty({"after the ", phase});
+  endtask
+
+  // rst_n falls 1 ns into the cycle delta after take index of a 1 ms
+  // capture. The reset drops the capture, and a capture pushed at once
+  // after the release is searched against the model.
+  task reset_at_take(int index, int delta);
+    string phase = edge_label("reset at take", index, delta);
+    longint first, target;
+    int runs = edge_runs;
+
+    push(sat_search(1, 1, 1'b1), EXPECT_MODEL);
+    first_take_wait(runs, phase, first);
+    if (first < 0) return;
+    target = first + take_ref[index] + delta;
+    at_cycle(target - 1);
+    reset_dut(3);
+    cadence_check(phase, first, delta < 1 ? index - 1 : index);
+    expect_clear();
+    $display("EDGES  %-26s rst_n low from cycle %0d", phase, target);
+    status_expect({"after the ", phase}, 32'd0);
+    fe_program(if_step(2.5e5), 32'd0, GA_DEC_STEP_RST, {22'd0, GA_QTHR_RST});
+    reset_restart(phase);
+  endtask
+
+  task test_capture_edges();
+    job_t job;
+    longint first, push_edge, start;
+    bit err;
+    int runs, seen;
+
+    setup(2.5e5, 3_000_000, FE_NOMINAL);
+    edge_watch_start();
+
+    // abort latency from the CTRL write edge to seq_abort
+    seen = edge_aborts.size();
+    write_at(cycle + 10, GA_REG_CTRL, 32'd1, err);
+    idle(GA_ABORT_BOUND);
+    check_eq("seq_abort pulses of the idle abort", edge_aborts.size() - seen, 1);
+    if (edge_aborts.size() > seen) abort_lag = edge_aborts[seen] - (apb_cycle + 1);
+    reg_write(GA_REG_IRQ_STATUS, 32'h7);
+    $display("EDGES  seq_abort %0d cycles after the CTRL write edge", abort_lag);
+
+    // reference capture: take cadence and cap_done
+    runs = edge_runs;
+    push(sat_search(1, 1, 1'b1), EXPECT_MODEL);
+    first_take_wait(runs, "reference capture", first);
+    drain(1, 200_000);
+    check_eq("takes of the reference capture", edge_takes.size(), CAP_SAMPLES);
+    take_ref.delete();
+    foreach (edge_takes[k]) take_ref.push_back(edge_takes[k] - first);
+    check_eq("cap_done of the reference capture, cycles after its last take",
+             edge_done - edge_takes[$], 1);
+
+    // capture writes and the end of the capture
+    abort_at_take(MID_WRITE, 0);
+    abort_at_take(MID_WRITE, 1);
+    abort_at_take(LAST_TAKE, -1);
+    abort_at_take(LAST_TAKE, 0);
+    abort_at_take(LAST_TAKE, 1);
+    abort_at_take(LAST_TAKE, 2);
+
+    // replay: the start, every read stage at the start, in the middle and
+    // at the end, and the pipeline after the last read
+    push(sat_search(1, 1, 1'b1), EXPECT_MODEL);
+    drain(1, 200_000);
+    job = sat_search(1, 1, 1'b0);
+    job_stage(job);
+    edge_reps.delete();
+    push_staged(job, EXPECT_MODEL);
+    push_edge = apb_cycle + 1;
+    drain(1, 100_000);
+    check(edge_reps.size() == 1, "reuse job of one cell without exactly one fft_rep_start");
+    if (edge_reps.size() > 0) rep_lag = edge_reps[0] - push_edge;
+    $display("EDGES  fft_rep_start %0d cycles after the push edge", rep_lag);
+    for (int n = -2; n <= 4; n++) abort_replay(n);
+    for (int n = 514; n <= 517; n++) abort_replay(n);
+    for (int n = 1019; n <= 1027; n++) abort_replay(n);
+
+    // reset on a write request, on the cycle its write reaches the RAM, and
+    // at the end of the capture
+    reset_at_take(MID_WRITE, 0);
+    reset_at_take(MID_WRITE, 1);
+    reset_at_take(LAST_TAKE, 0);
+    reset_at_take(LAST_TAKE, 1);
+
+    scoreboard_empty("at the end");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
   virtual task run(string name);
@@ -2680,6 +2938,7 @@ class tb_tests_control extends tb_tests_search;
       "top_apb_random_2": test_apb_random();
       "top_reset": test_reset();
       "top_regs_header": test_regs_header();
+      "top_capture_edges": test_capture_edges();
       default: super.run(name);
     endcase
   endtask
