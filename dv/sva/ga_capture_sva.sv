@@ -37,11 +37,14 @@ module ga_capture_sva (
   // Shadow state
   // ---------------------------------------------------------------------------
   // A word counts as written once a write reaches it after the last capture
-  // start. An abort during a capture invalidates the whole capture.
+  // start. An abort during a capture invalidates the whole capture. A write
+  // that reaches the RAM on the cycle after a start or abort was asked for
+  // before it, so it carries the old capture and is not counted.
   logic [WORDS-1:0] sva_written;
   int unsigned      sva_smp_cnt;
   int unsigned      sva_beat_cnt;
   logic [     31:0] sva_freq_q;
+  logic             sva_clear_q;
 
   wire              sva_rd = ram_en && !ram_we;
   wire              sva_wr = ram_en && ram_we;
@@ -52,12 +55,14 @@ module ga_capture_sva (
       sva_smp_cnt  <= 0;
       sva_beat_cnt <= BEATS;
       sva_freq_q   <= '0;
+      sva_clear_q  <= 1'b0;
     end else begin
-      sva_freq_q <= seq_cell_freq;
+      sva_freq_q  <= seq_cell_freq;
+      sva_clear_q <= seq_cap_start || (seq_abort && cap_busy);
 
       if (seq_cap_start || (seq_abort && cap_busy)) begin
         sva_written <= '0;
-      end else if (sva_wr) begin
+      end else if (sva_wr && !sva_clear_q) begin
         sva_written[ram_addr] <= 1'b1;
       end
 
