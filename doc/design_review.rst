@@ -57,7 +57,7 @@ has been run on the current design, and with what outcome.
        counted in the budget.
      - low
      - The scan reads one 72-bit row per cycle, about 1,035 cycles.
-     - ``make test-top_sweep4_ci`` (23,336 cycles per cell)
+     - ``make test-top_sweep4_ci`` (23,337 cycles per cell)
      - run, passes
    * - R5
      - With both peaks zero the ratio rule reads 0 >= 0 and flags a
@@ -135,4 +135,20 @@ has been run on the current design, and with what outcome.
        specification, section 4.4.
      - ``make formal`` (job order proof), ``top_abort_take``,
        ``top_abort_units``
+     - run, passes
+   * - R13
+     - The layout of the previous design missed hold at the fast corner by
+       0.022 ns at A_DIN[13] of the capture RAM, driven straight from the
+       front end at the far side of the block. The routed load of that net
+       took 0.26 to 0.44 ns more hold slack than the placement estimate on
+       which hold was repaired. Found by ``make pnr``, not by the plan
+       review.
+     - medium
+     - ga_capture drives every input of the capture RAM from a flop, one
+       cycle more of write and read latency that the replay pipeline takes
+       up. The layout moves every cell that drives one SRAM input alone to
+       the macro edge before detailed placement. A write that reaches the RAM
+       on the cycle after a capture start or abort belongs to the old
+       capture, and the capture assertions count it so.
+     - ``make pnr``, ``top_capture_edges``, every top-level test
      - run, passes

@@ -551,7 +551,7 @@ on the top-level tests of section 3 that run on ``tb_ga_acq``.
 ============  ====================  ====================
 unit          line                  branch
 ============  ====================  ====================
-capture       100.0 % (155/155)     100.0 % (34/34)
+capture       100.0 % (157/157)     100.0 % (36/36)
 code          100.0 % (9/9)         100.0 % (14/14)
 corr_acc      100.0 % (20/20)       100.0 % (38/38)
 fe            100.0 % (24/24)       100.0 % (38/38)
@@ -559,11 +559,11 @@ fft           100.0 % (336/336)     100.0 % (118/118)
 lib           100.0 % (2/2)         100.0 % (6/6)
 peak          100.0 % (20/20)       100.0 % (48/48)
 seq           100.0 % (59/59)       100.0 % (124/124)
-total         100.0 % (625/625)     100.0 % (420/420)
+total         100.0 % (627/627)     100.0 % (422/422)
 ============  ====================  ====================
 
-Without the exclusions the totals are 99.4 % (625/629) and 99.5 %
-(420/422). Every cover point is hit.
+Without the exclusions the totals are 99.4 % (627/631) and 99.5 %
+(422/424). Every cover point is hit.
 
 6 Deliberate test bugs
 ======================

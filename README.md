@@ -9,7 +9,7 @@ peaks and a 48-bit time tag through an APB3 register interface. The block is
 written in Verilog-2005 for IHP SG13G2 at 65.472 MHz, and four instances are
 meant to share one sample bus.
 
-Every feature of the block is built and its per-landing checks pass. The layout misses hold by 0.022 ns at the fast corner, so the block is not yet released (see the known issues).
+This is release 1.0. Every feature of the block is built, its per-landing checks pass, and its layout meets every criterion of `make pnr` at the slow and fast corners. The measured results below are those of the release RTL.
 
 ## Block diagram
 
@@ -79,17 +79,18 @@ Each figure below was measured by the make target named with it. The requirement
 
 | figure | measured | requirement | target |
 |---|---|---|---|
-| cycles per (PRN, bin, ms) cell, 8 jobs of 41 bins at 1 ms, capture included | 23,336 | at most 24,576 | `make test-top_sweep4_ci` (one instance), `make test-long` (four instances, same figure) |
+| cycles per (PRN, bin, ms) cell, 8 jobs of 41 bins at 1 ms, capture included | 23,337 | at most 24,576 | `make test-top_sweep4_ci` (one instance), `make test-long` (four instances, same figure) |
 | correlation program, start to done | 22,803 cycles | | `make test-fft_cycles` |
 | code program, start to done | 12,435 cycles | | `make test-fft_cycles` |
-| standard cells per instance, SRAM macros excluded | 29,303 | under 30,000 | `make synth` |
+| standard cells per instance, SRAM macros excluded | 29,355 | under 30,000 | `make synth` |
 | worst slow-corner setup slack at 65.472 MHz, netlist before placement | +4.20 ns | no negative slack | `make synth` |
 | layout: die and core area per instance | 2.271 mm2 (2,390 x 950 um) and 2.132 mm2 | | `make pnr` |
-| layout: utilization, cells and macros over core | 72.3% | | `make pnr` |
-| layout: standard cells after layout, macros, fill and decap apart | 39,912 | | `make pnr` |
-| layout: nets routed, router DRC violations | 40,220 of 40,220, 0 | every net routed, no violation | `make pnr` |
-| layout: worst setup slack, slow and fast corner | +0.777 ns, +3.763 ns | no negative slack | `make pnr` |
-| layout: worst hold slack, slow and fast corner | +0.358 ns, -0.022 ns (one endpoint) | no negative slack | `make pnr` |
+| layout: utilization, cells and macros over core | 70.1% | | `make pnr` |
+| layout: standard cells after layout, macros, fill and decap apart | 37,075 | | `make pnr` |
+| layout: hold repair cells among them | 3,689 (over 6,000 in the layout of the previous RTL and SDC) | | `make pnr` |
+| layout: nets routed, router DRC violations | 37,386 of 37,386, 0 | every net routed, no violation | `make pnr` |
+| layout: worst setup slack, slow and fast corner | +1.410 ns, +4.025 ns | no negative slack | `make pnr` |
+| layout: worst hold slack, slow and fast corner | +0.433 ns, +0.131 ns | no negative slack | `make pnr` |
 | abort to ABORT_DONE, one job running and seven queued | 27 cycles | at most 256 (specification) | `make test-top_abort` |
 | abort bound for any state, registers and sequencer | at most 8 x (queue depth + 2) = 80 cycles, proved | at most 256 (specification) | `make formal` |
 | forward then inverse transform error | within 2 + M/128 | specification bound | `make test-fft_inverse` |
@@ -100,10 +101,14 @@ Each figure below was measured by the make target named with it. The requirement
 | FFT bank exclusivity | proved by k-induction at 8, 16, 32 and 2,048 points | SymbiYosys proof at reduced size | `make formal` |
 | every accepted job yields exactly one result, in order, with exact counts and credit | proved by k-induction (depth 10) at queue and FIFO depths 2 and 4, 4 and 8, and 8 and 16 | SymbiYosys proof at reduced size | `make formal` |
 | deliberate test bugs (mutants) | 26 of 30 killed, 2 proved equivalent (M18 by eqy, M13 by a SymbiYosys miter at 2,048 points), 2 waived, none open | every row killed or proved, at most two waived | `make mutants` |
-| synthesized netlist of 29,303 cells, the job of top_single_bin at seed 101 | every result register equal to the model | the netlist passes one top-level test | `make test-gl_single_bin` |
+| synthesized netlist of 29,355 cells, the job of top_single_bin at seed 101 | every result register equal to the model | the netlist passes one top-level test | `make test-gl_single_bin` |
 | synthesized netlist started from X | pready and irq low in reset, pready, pslverr and irq known in every cycle after the release, first read known, an access in the first cycle out of reset | every control output known after reset | `make test-gl_reset_x` |
 
-The cells per unit from `make synth` are: transform engine 13,093, capture 3,725, accumulator 3,667, peak search 3,101, registers 2,243, front end 2,099, sequencer 952, code unit 420, reset synchronizer 3.
+The cells per unit from `make synth` are: transform engine 13,093, capture 3,762, accumulator 3,667, peak search 3,116, registers 2,243, front end 2,099, sequencer 952, code unit 420, reset synchronizer 3.
+
+## Layout
+
+The layout places the eight SRAM macros in two rows along the upper and lower core edges with the logic between them (syn/macro_place.tcl). The capture RAM stays at the far end of the lower row, away from the front end. Instead, ga_capture drives every input of the capture RAM from a flop, and syn/macro_inputs.tcl moves every cell that drives exactly one SRAM input to the macro edge in front of its pin before detailed placement. Each SRAM input is then reached over a short net, whose routed load matches its placement estimate. The SDC gives hold a clock uncertainty of 0.1 ns apart from the 0.3 ns of setup, because hold is checked on one clock edge, where cycle jitter does not apply. Together these removed the fast-corner hold miss at the capture RAM of the previous layout and over a third of its hold repair cells.
 
 ## Known issues
 
@@ -112,10 +117,11 @@ Each line names an open item and its reason.
 - The agreement, loss and sweep runs are outside CI (about 4, 15 and 1 minutes on 8 cores). CI runs their subsets `top_agree_ci` and `top_loss_ci`, which check bit-exactness but do not judge the figures.
 - The loss run drives one port sample per cycle instead of one in four to halve its simulation time. The port samples, and so both chains' inputs, are the same as at the nominal rate.
 - The RTL check of the noiseless correlation peak against the direct time-domain sum uses a bound carried over from the transform error bound by argument, not by proof, and about 100 times the error seen.
-- `make pnr` fails: hold slack at the fast corner is -0.022 ns at one endpoint, the data input A_DIN[13] of the capture RAM, on the long net from the front end to the far macro. The flow repairs hold on estimated wire loads, and the routed extraction gives this net 0.26 to 0.44 ns less hold slack than the estimate. This is the better of two layout runs (the first ended at -0.057 ns). A hold repair after routing on the extracted loads, or the capture RAM placed nearer the front end, was not tried. Every other criterion of the layout passes. Because of this miss the block is not released, although the ID register already reads version 1.0.
-- The layout figures are of the design before the last sequencer change (one flop and a few gates for the late-result case of an abort). `make pnr` was not run again after it. The flow's KLayout DRC and LVS were not run.
-- The layout holds about 39,900 standard cells against 29,303 at synthesis, because hold repair adds over 6,000 delay cells. The limit of 30,000 is judged on the synthesized netlist (`make synth`).
-- The APB read path from paddr to prdata has the least setup slack after layout (+0.777 ns at the slow corner), because hold delay cells on the paddr inputs lengthen it. Registering prdata would add a wait state that the interface does not allow on most reads.
+- The layout run of the release stopped once at detailed placement on an error in syn/macro_inputs.tcl, which read a flow variable that is not kept at that step. It was resumed at detailed placement with the corrected script, and the earlier steps do not depend on it, so its figures are those of one `make pnr` of the release RTL. The flow's KLayout DRC and LVS were not run.
+- After the flow's antenna repair loop the router still reports one net with an antenna violation. `make pnr` does not judge antennas, and no repair beyond the flow's own was tried.
+- The layout holds 37,075 standard cells against 29,355 at synthesis, of which 3,689 are hold repair cells and most of the rest are buffers and tie cells. The limit of 30,000 is judged on the synthesized netlist (`make synth`).
+- The APB read path from paddr to prdata has the least setup slack after layout (+1.410 ns at the slow corner). Registering prdata would add a wait state that the interface does not allow on most reads.
+- The cells that syn/macro_inputs.tcl moves must drive one SRAM pin and nothing else. The enable flops of the capture RAM also drive the read and write enable gates of the wrapper, so they stay where placement puts them, and so does a flop behind a buffer that placement inserted (the capture RAM address). Their nets are the long ones left at the macro.
 - The four-instance cold-start sweep takes about 90 s and runs only in `make test-long`. CI runs the same eight jobs on one instance.
 - A detection at THRESH 255 (ratio 15.94) is reached only with accumulator words written through the backdoor (`make test-top_thresh_edge`), because no C/A signal in the tests gives a first-to-second peak ratio that large.
 - The code spectrum clip cannot be reached through a job. The bit-exact code program of all 1,024 G2 states never clips, and its largest stored component is 1,711 of 2,047 (`make test-model_code_clip`). It is reached only in the transform testbench with chip sequences driven on the code stream (`make test-fft_code_clip`), on real components only.
@@ -125,7 +131,7 @@ Each line names an open item and its reason.
 - A result first offered on the cycle an abort acts is simulated only for a NO_CAPTURE job (`make test-top_abort_take`). The same case with an OK result is covered by the formal proof only.
 - The mutant miter of the transform engine covers changes in ga_fft.v only, and it replaces the bank SRAMs and the complex multiplier by free outputs shared by both copies. That cut rests on a written argument, not on a proof.
 - The gate-level tests run without the specify blocks of the cell and macro models, so they check function and reset from X, not timing. The single-bin job takes about 7 minutes in Icarus, so `make gl` is outside CI. Its job does not detect at 45 dB-Hz and 1 ms, so it checks bit-exactness against the model, not acquisition. The assertions of the Verilator testbench do not run on the netlist.
-- Verilator counts 625 line points in the RTL, 389 of them in the two generated tables, so the line figure weighs the tables heavily. Coverage exclusions are matched by line number and must be checked after every RTL edit (a stale one fails the target).
+- Verilator counts 627 line points in the RTL, 389 of them in the two generated tables, so the line figure weighs the tables heavily. Coverage exclusions are matched by line number and must be checked after every RTL edit (a stale one fails the target).
 - The invariants that close the bank proof encode the current pipeline schedule of the transform engine, so a retimed engine makes the proof undecided (a failure) until they are updated.
 - The specification says a job without a usable capture ends at once with NO_CAPTURE but gives no cycle figure. `make test-top_abort_units` sees the result written 4 cycles after the push, and the tests allow up to 1,000 cycles.
 - RES_* reads reach the 4-wait-state limit of the specification when they meet a result write and a job take, which leaves no margin.
