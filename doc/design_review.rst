@@ -139,9 +139,9 @@ has been run on the current design, and with what outcome.
    * - R13
      - The layout of the previous design missed hold at the fast corner by
        0.022 ns at A_DIN[13] of the capture RAM, driven straight from the
-       front end at the far side of the block. The routed load of that net
-       took 0.26 to 0.44 ns more hold slack than the placement estimate on
-       which hold was repaired. Found by ``make pnr``, not by the plan
+       front end at the far side of the block. After routing that net had
+       0.26 to 0.44 ns less hold slack than the placement estimate on which
+       hold was repaired. Found by ``make pnr``, not by the plan
        review.
      - medium
      - ga_capture drives every input of the capture RAM from a flop, one
