@@ -68,7 +68,7 @@ This is release 1.0. Every feature of the block is built, its per-landing checks
 | `make formal` | SymbiYosys proofs: FFT bank exclusivity at reduced transform sizes, and job order, counts and abort bound of the registers and sequencer at reduced queue and FIFO depths |
 | `make mutants` | the rows of dv/mutants/mutants.tsv, deliberate test bugs each planted in a copy of the RTL, run against their tests or proved equivalent (eqy, or a SymbiYosys miter) |
 | `make synth` | OpenROAD flow synthesis on IHP SG13G2, cells per unit and slow-corner timing of the netlist |
-| `make pnr` | OpenROAD flow layout of the whole block on IHP SG13G2 (it is under 40,000 cells, so it is not split), then syn/check_pnr on the final reports: routing, router DRC, and setup and hold slack at the slow and fast corners |
+| `make pnr` | OpenROAD flow layout of the whole block on IHP SG13G2 (it is under 40,000 cells, so it is not split), then syn/check_pnr on the final reports: routing, router DRC, and setup and hold slack at the slow and fast corners, with the count of hold repair cells |
 | `make gl` | gate-level tests of the synthesized netlist in Icarus with the PDK's cell and SRAM models: reset from X, and the single-bin job against the model (synthesizes first if needed) |
 
 The test command of this repository is `make ci`, run by `.ci/run`. It needs Verilator 5, Yosys with read_slang, SymbiYosys with eqy, yices and bitwuzla, slang, Verible, gcc and python3 with NumPy. `make synth`, `make pnr` and `make gl` also need the OpenROAD flow scripts (FLOW_HOME), the IHP SG13G2 PDK (PDK_ROOT) and Icarus Verilog 13.
