@@ -64,6 +64,26 @@ module ga_sram_1p #(
           .A_BIST_DIN ({64{1'b0}}),
           .A_BIST_BM  ({64{1'b0}})
       );
+    end else if (AW == 8 && DW == 64) begin : g_256x64
+      RM_IHPSG13_1P_256x64_c2_bm_bist u_macro (
+          .A_CLK      (clk),
+          .A_MEN      (ram_en),
+          .A_WEN      (ram_wen),
+          .A_REN      (ram_ren),
+          .A_ADDR     (ram_addr),
+          .A_DIN      (ram_wdata),
+          .A_DLY      (1'b1),
+          .A_DOUT     (ram_rdata),
+          .A_BM       ({64{1'b1}}),
+          .A_BIST_CLK (1'b0),
+          .A_BIST_EN  (1'b0),
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({8{1'b0}}),
+          .A_BIST_DIN ({64{1'b0}}),
+          .A_BIST_BM  ({64{1'b0}})
+      );
     end else if (AW == 6 && DW == 64) begin : g_64x64
       RM_IHPSG13_1P_64x64_c2_bm_bist u_macro (
           .A_CLK      (clk),

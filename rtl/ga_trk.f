@@ -1,0 +1,13 @@
++incdir+rtl/include
+rtl/lib/ga_reset_sync.v
+rtl/lib/ga_sram_1p.v
+rtl/trk/ga_trk_buf.v
+rtl/trk/ga_trk_corr_code.v
+rtl/trk/ga_trk_corr_lanes.v
+rtl/trk/ga_trk_corr.v
+rtl/trk/ga_trk_loop_cordic.v
+rtl/trk/ga_trk_loop_div.v
+rtl/trk/ga_trk_loop_mac.v
+rtl/trk/ga_trk_loop.v
+rtl/trk/ga_trk_regs.v
+rtl/trk/ga_trk.v
