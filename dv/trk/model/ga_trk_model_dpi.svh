@@ -1,0 +1,88 @@
+// =============================================================================
+// ga_trk_model_dpi.svh : tracking model and signal generator imports
+// =============================================================================
+
+// Model of the bank at transaction level; exact = 1 bit-exact, 0 double precision
+import "DPI-C" function chandle trk_model_new(input int exact);
+import "DPI-C" function void    trk_model_free(input chandle m);
+// An APB write that completed in the DUT. last_count is the fe_count of the
+// last sample accepted before the cycle of the write, or -1 if none since
+// the bank was enabled. Returns the expected pslverr (0 or 1).
+import "DPI-C" function int     trk_model_write(input chandle m, input int addr,
+                                                input int unsigned data,
+                                                input longint last_count);
+// A sample driven with fe_valid high; the model decides whether it is accepted
+// (enabled and not halted), exactly as the DUT does.
+import "DPI-C" function void    trk_model_sample(input chandle m, input int fe_i,
+                                                 input int fe_q,
+                                                 input longint unsigned count);
+// Force a block buffer overrun at the next block completion (overrun tests only)
+import "DPI-C" function void    trk_model_overrun(input chandle m);
+// Next report made by the loop engine, in order, before the FIFO and RPT_EN
+// filtering (the testbench applies RPT_EN and the FIFO). 1 if there was one.
+import "DPI-C" function int     trk_model_report_pop(input chandle m,
+                                                     output longint unsigned report);
+// Next control row 0 write (START or integration update): channel and words.
+import "DPI-C" function int     trk_model_words_pop(input chandle m, output int chan,
+                                                    output int unsigned carr,
+                                                    output int unsigned code);
+// Next complete measurement set: SEQ after it (even) and the written vector.
+// The set's window words stay readable with trk_model_set_word until the next pop.
+import "DPI-C" function int     trk_model_set_pop(input chandle m, output int unsigned seq,
+                                                  output longint unsigned written);
+// Word w (0..7) of channel c of the last popped set, as an APB read of the
+// window returns it right after the set completed (unwritten channels: zero
+// except word 1 bits 18:16 = the channel's state at that time).
+import "DPI-C" function int unsigned trk_model_set_word(input chandle m, input int chan,
+                                                        input int word);
+// CHAN_STATUS of a channel now (bits 8:0), CMD_ERR now, blocks processed so far.
+import "DPI-C" function int unsigned trk_model_status(input chandle m, input int chan);
+import "DPI-C" function int unsigned trk_model_cmd_err(input chandle m);
+import "DPI-C" function int     trk_model_blocks(input chandle m);
+// Next integration made (any mode), for cross-checks: channel, epoch and the six sums
+// IE QE IP QP IL QL as reals (integers in the bit-exact mode).
+import "DPI-C" function int     trk_model_int_pop(input chandle m, output int chan,
+                                                  output int epoch, output real ie,
+                                                  output real qe, output real ip,
+                                                  output real qp, output real il,
+                                                  output real ql);
+
+// Signal generator: several signals at once, each with its own PRN, C/N0,
+// Doppler, Doppler rate, code phase, carrier phase and navigation bits.
+// Generator sample n = 0, 1, 2, ... is what trk_sig_next returns in turn; the
+// testbench drives it with fe_count = count0 + n.
+import "DPI-C" function chandle trk_sig_new(input longint unsigned seed, input real if_hz);
+import "DPI-C" function void    trk_sig_free(input chandle g);
+// Returns the signal index. code_chips is the code phase (chips, 0 to 1023) at
+// sample 0, carr_cycles the carrier phase at sample 0, nav = 1 for 50 bit/s
+// random navigation bits whose first edge is at bit_offset_ms ms after sample 0.
+import "DPI-C" function int     trk_sig_add(input chandle g, input int prn, input real cn0_dbhz,
+                                            input real doppler_hz, input real doppler_rate_hz_s,
+                                            input real code_chips, input real carr_cycles,
+                                            input int nav, input int bit_offset_ms);
+// Noise on (default) or off, for noiseless tests; amplitude of a noiseless signal.
+import "DPI-C" function void    trk_sig_noise(input chandle g, input int on);
+import "DPI-C" function void    trk_sig_next(input chandle g, output int fe_i, output int fe_q);
+import "DPI-C" function void    trk_sig_off(input chandle g, input int k);
+// START parameters for signal k as an acquisition handover would give them:
+// the first code epoch of the replica at or after generator sample n_min,
+// with the replica's code phase off by code_err_chips and its carrier off by
+// dopp_err_hz. Returns the start sample as a generator sample index, the code
+// fraction, the carrier word (IF included) and the code word (carrier aided,
+// with the same error), and the G2 state of the PRN.
+import "DPI-C" function void    trk_sig_start(input chandle g, input int k,
+                                              input longint unsigned n_min,
+                                              input real dopp_err_hz, input real code_err_chips,
+                                              output longint unsigned n_start,
+                                              output int unsigned frac,
+                                              output int unsigned carr_word,
+                                              output int unsigned code_word,
+                                              output int g2);
+// Truth of signal k at generator sample n: code phase in chips since its own
+// code period 0 (unwrapped), carrier phase in cycles (unwrapped, IF excluded
+// or included as stated in the C header), Doppler in Hz.
+import "DPI-C" function void    trk_sig_truth(input chandle g, input int k,
+                                              input longint unsigned n,
+                                              output real code_chips,
+                                              output real carr_cycles,
+                                              output real doppler_hz);
