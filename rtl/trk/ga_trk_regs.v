@@ -1,0 +1,755 @@
+// =============================================================================
+// ga_trk_regs.v : tracking bank registers, reports and measurements
+// =============================================================================
+
+module ga_trk_regs #(
+    parameter integer CHANNELS = 48
+) (
+    input  wire         clk,
+    input  wire         rst_n,
+    // APB3
+    input  wire [ 13:0] paddr,
+    input  wire         psel,
+    input  wire         penable,
+    input  wire         pwrite,
+    input  wire [ 31:0] pwdata,
+    output wire [ 31:0] prdata,
+    output wire         pready,
+    output wire         pslverr,
+    output wire         irq,
+    // bank configuration
+    output wire         regs_enable,
+    output wire [ 47:0] regs_tic,
+    output wire [ 31:0] regs_tic_period,
+    output wire         regs_tic_arm,
+    output wire [ 31:0] regs_if_word,
+    // bank status
+    input  wire         buf_halted,
+    input  wire         buf_ovr,
+    input  wire         corr_busy,
+    input  wire         loop_busy,
+    // command
+    output wire         regs_cmd_valid,
+    input  wire         loop_cmd_ready,
+    output wire [  1:0] regs_cmd_op,
+    output wire [  5:0] regs_cmd_chan,
+    output wire [ 47:0] regs_cmd_sample,
+    output wire [ 31:0] regs_cmd_carr,
+    output wire [ 31:0] regs_cmd_code,
+    output wire [ 31:0] regs_cmd_frac,
+    output wire [  9:0] regs_cmd_g2,
+    output wire [  2:0] regs_cmd_len,
+    output wire [  4:0] regs_cmd_bp,
+    output wire [  1:0] regs_cmd_pull,
+    output wire [  1:0] regs_cmd_track,
+    input  wire         loop_err_valid,
+    input  wire [  1:0] loop_err_code,
+    input  wire [  5:0] loop_err_chan,
+    // coefficient sets
+    input  wire [  1:0] loop_coef_sel,
+    output wire [255:0] regs_coef_data,
+    // loop engine output
+    input  wire         loop_out_valid,
+    output wire         regs_out_ready,
+    input  wire [  1:0] loop_out_type,
+    input  wire [  5:0] loop_out_chan,
+    input  wire [  1:0] loop_out_row,
+    input  wire [ 63:0] loop_out_data,
+    // channel status
+    output wire [  5:0] regs_st_chan,
+    input  wire [  8:0] loop_st_data,
+    // report and measurement RAM
+    output wire         regs_ram_en,
+    output wire         regs_ram_we,
+    output wire [  7:0] regs_ram_addr,
+    output wire [ 63:0] regs_ram_wdata,
+    input  wire [ 63:0] regs_ram_rdata
+);
+
+  `include "ga_trk_defs.vh"
+
+  // ---------------------------------------------------------------------------
+  // Local sizes
+  // ---------------------------------------------------------------------------
+  // verilog_format: off
+  localparam integer DATA_W      = 32;
+  localparam integer PAD_W       = 64;
+  localparam integer FULL_W      = GA_TRK_CHANNELS;
+  localparam integer FIFO_PTR_W  = 6;
+  localparam integer FIFO_CNT_W  = 7;
+  localparam integer SEQ_W       = 32;
+  localparam integer DROP_W      = 16;
+  localparam integer HI_W    = GA_TRK_COUNT_W - DATA_W;
+  localparam integer COEF_SETS   = 4;
+  localparam integer COEF_WORDS  = 8;
+  localparam integer CHAN_LAST_N = CHANNELS - 1;
+
+  localparam [  GA_TRK_CHAN_W-1:0] CHAN_LAST = CHAN_LAST_N[GA_TRK_CHAN_W-1:0];
+  localparam [  GA_TRK_CHAN_W-1:0] CHAN_FULL = GA_TRK_CHANNELS[GA_TRK_CHAN_W-1:0];
+  localparam [     FIFO_CNT_W-1:0] FIFO_FULL = GA_TRK_FIFO_DEPTH[FIFO_CNT_W-1:0];
+  localparam [         DROP_W-1:0] DROP_MAX  = {DROP_W{1'b1}};
+  localparam [GA_TRK_CYCLES_W-1:0] BLOCK_MAX = {GA_TRK_CYCLES_W{1'b1}};
+  localparam [   GA_TRK_UPD_W-1:0] UPD_MAX   = {GA_TRK_UPD_W{1'b1}};
+
+  // ---------------------------------------------------------------------------
+  // Register fields
+  // ---------------------------------------------------------------------------
+  localparam integer STATUS_COUNT_LSB = 8;
+  localparam integer ERR_CHAN_LSB     = 8;
+  localparam integer ERR_W            = 4;
+  localparam integer ERR_REJECT       = 0;
+  localparam integer CMD_CHAN_LSB     = 8;
+  localparam integer PARAM_LEN_LSB    = 12;
+  localparam integer PARAM_BP_LSB     = 16;
+  localparam integer PARAM_PULL_LSB   = 24;
+  localparam integer PARAM_TRACK_LSB  = 28;
+  localparam integer LOAD_UPD_LSB     = 16;
+  localparam integer MEAS_STATE_LSB   = 16;
+  localparam integer TIC_PERIOD_LSB   = 11;
+  localparam integer COEF_SPACING_LSB = 16;
+
+  localparam [GA_TRK_LEN_W-1:0]     LEN_MAX     = 3'd5;
+  localparam [GA_TRK_BP_W-1:0]      BP_MAX      = 5'd19;
+  localparam [GA_TRK_SPACING_W-1:0] SPACING_MIN = 5'd2;
+  localparam [GA_TRK_SPACING_W-1:0] SPACING_MAX = 5'd16;
+  localparam [2:0]                  COEF_W3     = 3'd3;
+  localparam [2:0]                  MEAS_W1     = 3'd1;
+  localparam [GA_TRK_ROW_W-1:0]     ROW_LAST    = 2'd3;
+
+  // Bits of each coefficient word that hold a field, words 7 down to 0
+  localparam [GA_TRK_COEF_W-1:0] COEF_MASK = {
+    32'h0000_0000, 32'h0000_FFFF, 32'hFFFF_FF1F, 32'h3FFF_FFFF,
+    32'h711F_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF
+  };
+  // verilog_format: on
+
+  // ---------------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------------
+  // verilog_format: off
+  reg                                regs_live_q;
+  reg  [                 DATA_W-1:0] regs_rdata;
+  reg                                regs_small_hit;
+
+  reg                                regs_enable_q;
+  reg  [          GA_TRK_WORD_W-1:0] regs_if_word_q;
+  reg  [                 DATA_W-1:0] regs_tic_lo_q;
+  reg  [                   HI_W-1:0] regs_tic_hi_q;
+  reg  [          GA_TRK_WORD_W-1:0] regs_tic_period_q;
+  reg                                regs_tic_arm_q;
+  reg  [               CHANNELS-1:0] regs_rpt_en_q;
+  reg  [           GA_TRK_IRQ_W-1:0] regs_irq_enable_q;
+  reg  [           GA_TRK_IRQ_W-1:0] regs_irq_status_q;
+  reg  [                  ERR_W-1:0] regs_err_q;
+  reg  [          GA_TRK_CHAN_W-1:0] regs_err_chan_q;
+  reg  [                 DROP_W-1:0] regs_drop_q;
+
+  reg  [         GA_TRK_COUNT_W-1:0] regs_stage_sample_q;
+  reg  [          GA_TRK_WORD_W-1:0] regs_stage_carr_q;
+  reg  [          GA_TRK_WORD_W-1:0] regs_stage_code_q;
+  reg  [          GA_TRK_WORD_W-1:0] regs_stage_frac_q;
+  reg  [             GA_TRK_G_W-1:0] regs_stage_g2_q;
+  reg  [           GA_TRK_LEN_W-1:0] regs_stage_len_q;
+  reg  [            GA_TRK_BP_W-1:0] regs_stage_bp_q;
+  reg  [           GA_TRK_SET_W-1:0] regs_stage_pull_q;
+  reg  [           GA_TRK_SET_W-1:0] regs_stage_track_q;
+
+  reg                                regs_cmd_valid_q;
+  reg  [            GA_TRK_OP_W-1:0] regs_cmd_op_q;
+  reg  [          GA_TRK_CHAN_W-1:0] regs_cmd_chan_q;
+  reg  [         GA_TRK_COUNT_W-1:0] regs_cmd_sample_q;
+  reg  [          GA_TRK_WORD_W-1:0] regs_cmd_carr_q;
+  reg  [          GA_TRK_WORD_W-1:0] regs_cmd_code_q;
+  reg  [          GA_TRK_WORD_W-1:0] regs_cmd_frac_q;
+  reg  [             GA_TRK_G_W-1:0] regs_cmd_g2_q;
+  reg  [           GA_TRK_LEN_W-1:0] regs_cmd_len_q;
+  reg  [            GA_TRK_BP_W-1:0] regs_cmd_bp_q;
+  reg  [           GA_TRK_SET_W-1:0] regs_cmd_pull_q;
+  reg  [           GA_TRK_SET_W-1:0] regs_cmd_track_q;
+
+  wire [COEF_SETS*GA_TRK_COEF_W-1:0] regs_coef_flat;
+
+  reg  [             FIFO_PTR_W-1:0] regs_fifo_wr_q;
+  reg  [             FIFO_PTR_W-1:0] regs_fifo_rd_q;
+  reg  [             FIFO_CNT_W-1:0] regs_fifo_count_q;
+  reg  [                  SEQ_W-1:0] regs_seq_q;
+  reg                                regs_set_open_q;
+  reg  [               CHANNELS-1:0] regs_written_q;
+
+  reg                                regs_rd_s1;
+  reg                                regs_rd_s2;
+  reg                                regs_rd_s3;
+  reg  [          GA_TRK_RAM_AW-1:0] regs_rd_addr_q;
+  reg  [                 DATA_W-1:0] regs_rd_word_q;
+
+  reg  [        GA_TRK_CYCLES_W-1:0] regs_block_run_q;
+  reg  [        GA_TRK_CYCLES_W-1:0] regs_block_max_q;
+  reg  [           GA_TRK_UPD_W-1:0] regs_upd_run_q;
+  reg  [           GA_TRK_UPD_W-1:0] regs_upd_max_q;
+  // verilog_format: on
+
+  // ---------------------------------------------------------------------------
+  // Address decode
+  // ---------------------------------------------------------------------------
+  wire regs_aligned = (paddr[1:0] == 2'b00);
+  wire [GA_TRK_CHAN_W-1:0] regs_sts_chan = paddr[7:2];
+  wire [GA_TRK_CHAN_W-1:0] regs_meas_chan = paddr[10:5];
+  wire [2:0] regs_meas_word = paddr[4:2];
+  wire [GA_TRK_SET_W-1:0] regs_coef_set = paddr[6:5];
+  wire [2:0] regs_coef_word = paddr[4:2];
+
+  // CHAN_STATUS and MEAS keep their 48-channel size at every CHANNELS
+  wire regs_hit_coef = regs_aligned && (paddr[13:7] == GA_TRK_R_COEF[13:7]);
+  wire regs_hit_sts = regs_aligned && (paddr[13:8] == GA_TRK_R_CHAN_STS[13:8]) &&
+                      (regs_sts_chan < CHAN_FULL);
+  wire regs_hit_meas = regs_aligned && (paddr[13:11] == GA_TRK_R_MEAS[13:11]) &&
+                       (regs_meas_chan < CHAN_FULL);
+
+  wire regs_hit_ctrl = (paddr == GA_TRK_R_CTRL);
+  wire regs_hit_if = (paddr == GA_TRK_R_IF_WORD);
+  wire regs_hit_tic_lo = (paddr == GA_TRK_R_TIC_LO);
+  wire regs_hit_tic_hi = (paddr == GA_TRK_R_TIC_HI);
+  wire regs_hit_period = (paddr == GA_TRK_R_TIC_PERIOD);
+  wire regs_hit_irq_st = (paddr == GA_TRK_R_IRQ_STATUS);
+  wire regs_hit_irq_en = (paddr == GA_TRK_R_IRQ_ENABLE);
+  wire regs_hit_err = (paddr == GA_TRK_R_CMD_ERR);
+  wire regs_hit_drop = (paddr == GA_TRK_R_DROP_COUNT);
+  wire regs_hit_rpt_lo = (paddr == GA_TRK_R_RPT_LO);
+  wire regs_hit_rpt_hi = (paddr == GA_TRK_R_RPT_HI);
+  wire regs_hit_en_lo = (paddr == GA_TRK_R_RPT_EN_LO);
+  wire regs_hit_en_hi = (paddr == GA_TRK_R_RPT_EN_HI);
+  wire regs_hit_load = (paddr == GA_TRK_R_LOAD);
+  wire regs_hit_smp_lo = (paddr == GA_TRK_R_CMD_SMP_LO);
+  wire regs_hit_smp_hi = (paddr == GA_TRK_R_CMD_SMP_HI);
+  wire regs_hit_carr = (paddr == GA_TRK_R_CMD_CARR);
+  wire regs_hit_code = (paddr == GA_TRK_R_CMD_CODE);
+  wire regs_hit_frac = (paddr == GA_TRK_R_CMD_FRAC);
+  wire regs_hit_param = (paddr == GA_TRK_R_CMD_PARAM);
+  wire regs_hit_cmd = (paddr == GA_TRK_R_CMD);
+
+  wire regs_hit_rpt = regs_hit_rpt_lo || regs_hit_rpt_hi;
+  wire regs_hit_ram = regs_hit_rpt || regs_hit_meas;
+
+  always @(*) begin
+    case (paddr)
+      GA_TRK_R_ID, GA_TRK_R_CTRL, GA_TRK_R_STATUS, GA_TRK_R_IF_WORD, GA_TRK_R_TIC_LO,
+      GA_TRK_R_TIC_HI, GA_TRK_R_TIC_PERIOD, GA_TRK_R_SEQ, GA_TRK_R_IRQ_STATUS,
+      GA_TRK_R_IRQ_ENABLE, GA_TRK_R_CMD_ERR, GA_TRK_R_DROP_COUNT, GA_TRK_R_RPT_LO,
+      GA_TRK_R_RPT_HI, GA_TRK_R_RPT_EN_LO, GA_TRK_R_RPT_EN_HI, GA_TRK_R_WRITTEN_LO,
+      GA_TRK_R_WRITTEN_HI, GA_TRK_R_LOAD, GA_TRK_R_CMD_SMP_LO, GA_TRK_R_CMD_SMP_HI,
+      GA_TRK_R_CMD_CARR, GA_TRK_R_CMD_CODE, GA_TRK_R_CMD_FRAC, GA_TRK_R_CMD_PARAM,
+      GA_TRK_R_CMD:
+      regs_small_hit = 1'b1;
+      default: regs_small_hit = 1'b0;
+    endcase
+  end
+
+  wire regs_mapped = regs_small_hit || regs_hit_coef || regs_hit_sts || regs_hit_meas;
+
+  // ---------------------------------------------------------------------------
+  // Access phase
+  // ---------------------------------------------------------------------------
+  // A read of RPT_LO, RPT_HI or MEAS takes the RAM port in its second access
+  // cycle and completes in its fourth. Every other access completes in its
+  // first access cycle.
+  wire regs_access = regs_live_q && psel && penable;
+  wire regs_write = regs_access && pwrite;
+  wire regs_ram_read = regs_access && !pwrite && regs_hit_ram;
+  wire regs_rd_busy = regs_rd_s1 || regs_rd_s2 || regs_rd_s3;
+  wire regs_rd_start = regs_ram_read && !regs_rd_busy;
+  wire regs_ready = regs_access && (!regs_ram_read || regs_rd_s3);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_live_q <= 1'b0;
+    end else begin
+      regs_live_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write checks
+  // ---------------------------------------------------------------------------
+  wire [GA_TRK_OP_W-1:0] regs_wr_op = pwdata[GA_TRK_OP_W-1:0];
+  wire [GA_TRK_CHAN_W-1:0] regs_wr_chan = pwdata[CMD_CHAN_LSB+:GA_TRK_CHAN_W];
+  wire [GA_TRK_SPACING_W-1:0] regs_wr_spacing = pwdata[COEF_SPACING_LSB+:GA_TRK_SPACING_W];
+
+  wire regs_cmd_fields_bad = (regs_wr_op == GA_TRK_OP_NONE) || (regs_wr_chan > CHAN_LAST) ||
+                             (regs_stage_len_q > LEN_MAX) || (regs_stage_bp_q > BP_MAX);
+  wire regs_cmd_start_bad = (regs_wr_op == GA_TRK_OP_START) &&
+                            ((regs_stage_code_q < GA_TRK_CODE_MIN) ||
+                             (regs_stage_code_q > GA_TRK_CODE_MAX) ||
+                             (regs_stage_frac_q >= regs_stage_code_q));
+  wire regs_cmd_refuse = regs_cmd_valid_q || !regs_enable_q || buf_halted ||
+                         regs_cmd_fields_bad || regs_cmd_start_bad;
+
+  wire regs_cmd_try = regs_write && regs_hit_cmd;
+  wire regs_cmd_issue = regs_cmd_try && !regs_cmd_refuse;
+  wire regs_cmd_reject = regs_cmd_try && regs_cmd_refuse;
+
+  wire regs_spacing_bad = (regs_coef_word == COEF_W3) &&
+                          ((regs_wr_spacing < SPACING_MIN) || (regs_wr_spacing > SPACING_MAX));
+  wire regs_period_bad = (pwdata[DATA_W-1:TIC_PERIOD_LSB] == {(DATA_W - TIC_PERIOD_LSB) {1'b0}}) &&
+                         (pwdata[TIC_PERIOD_LSB-1:0] != {TIC_PERIOD_LSB{1'b0}});
+
+  wire regs_wr_refused = (regs_hit_cmd && regs_cmd_refuse) || (regs_hit_coef && regs_spacing_bad) ||
+                         (regs_hit_period && regs_period_bad);
+  wire regs_error = !regs_mapped || (pwrite && regs_wr_refused);
+
+  // ---------------------------------------------------------------------------
+  // Bank configuration
+  // ---------------------------------------------------------------------------
+  wire regs_enable_d = (regs_write && regs_hit_ctrl) ? pwdata[0] : regs_enable_q;
+
+  wire [PAD_W-1:0] regs_rpt_en_pad = {{(PAD_W - CHANNELS) {1'b0}}, regs_rpt_en_q};
+  wire [FULL_W-1:0] regs_rpt_en_wr = regs_hit_en_lo ?
+      {regs_rpt_en_pad[FULL_W-1:DATA_W], pwdata} :
+      {pwdata[FULL_W-DATA_W-1:0], regs_rpt_en_pad[DATA_W-1:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_enable_q     <= 1'b0;
+      regs_if_word_q    <= {GA_TRK_WORD_W{1'b0}};
+      regs_tic_lo_q     <= {DATA_W{1'b0}};
+      regs_tic_hi_q     <= {HI_W{1'b0}};
+      regs_tic_period_q <= {GA_TRK_WORD_W{1'b0}};
+      regs_tic_arm_q    <= 1'b0;
+      regs_rpt_en_q     <= {CHANNELS{1'b1}};
+      regs_irq_enable_q <= {GA_TRK_IRQ_W{1'b0}};
+    end else begin
+      regs_enable_q  <= regs_enable_d;
+      regs_tic_arm_q <= regs_write && regs_hit_tic_hi && regs_enable_q;
+      if (regs_write) begin
+        if (regs_hit_if) regs_if_word_q <= pwdata;
+        if (regs_hit_tic_lo) regs_tic_lo_q <= pwdata;
+        if (regs_hit_tic_hi) regs_tic_hi_q <= pwdata[HI_W-1:0];
+        if (regs_hit_period && !regs_period_bad) regs_tic_period_q <= pwdata;
+        if (regs_hit_en_lo || regs_hit_en_hi) regs_rpt_en_q <= regs_rpt_en_wr[CHANNELS-1:0];
+        if (regs_hit_irq_en) regs_irq_enable_q <= pwdata[GA_TRK_IRQ_W-1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Command staging and issue
+  // ---------------------------------------------------------------------------
+  // The issued command is copied out of the staging registers, so software
+  // can stage the next one while the loop engine has not taken it yet.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_stage_sample_q <= {GA_TRK_COUNT_W{1'b0}};
+      regs_stage_carr_q   <= {GA_TRK_WORD_W{1'b0}};
+      regs_stage_code_q   <= GA_TRK_CODE_NOM;
+      regs_stage_frac_q   <= {GA_TRK_WORD_W{1'b0}};
+      regs_stage_g2_q     <= {GA_TRK_G_W{1'b0}};
+      regs_stage_len_q    <= {GA_TRK_LEN_W{1'b0}};
+      regs_stage_bp_q     <= {GA_TRK_BP_W{1'b0}};
+      regs_stage_pull_q   <= {GA_TRK_SET_W{1'b0}};
+      regs_stage_track_q  <= {GA_TRK_SET_W{1'b0}};
+    end else if (regs_write) begin
+      if (regs_hit_smp_lo) regs_stage_sample_q[DATA_W-1:0] <= pwdata;
+      if (regs_hit_smp_hi) regs_stage_sample_q[GA_TRK_COUNT_W-1:DATA_W] <= pwdata[HI_W-1:0];
+      if (regs_hit_carr) regs_stage_carr_q <= pwdata;
+      if (regs_hit_code) regs_stage_code_q <= pwdata;
+      if (regs_hit_frac) regs_stage_frac_q <= pwdata;
+      if (regs_hit_param) begin
+        regs_stage_g2_q    <= pwdata[GA_TRK_G_W-1:0];
+        regs_stage_len_q   <= pwdata[PARAM_LEN_LSB+:GA_TRK_LEN_W];
+        regs_stage_bp_q    <= pwdata[PARAM_BP_LSB+:GA_TRK_BP_W];
+        regs_stage_pull_q  <= pwdata[PARAM_PULL_LSB+:GA_TRK_SET_W];
+        regs_stage_track_q <= pwdata[PARAM_TRACK_LSB+:GA_TRK_SET_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_cmd_valid_q <= 1'b0;
+    end else if (!regs_enable_d) begin
+      regs_cmd_valid_q <= 1'b0;
+    end else if (regs_cmd_issue) begin
+      regs_cmd_valid_q <= 1'b1;
+    end else if (loop_cmd_ready) begin
+      regs_cmd_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_cmd_op_q     <= {GA_TRK_OP_W{1'b0}};
+      regs_cmd_chan_q   <= {GA_TRK_CHAN_W{1'b0}};
+      regs_cmd_sample_q <= {GA_TRK_COUNT_W{1'b0}};
+      regs_cmd_carr_q   <= {GA_TRK_WORD_W{1'b0}};
+      regs_cmd_code_q   <= {GA_TRK_WORD_W{1'b0}};
+      regs_cmd_frac_q   <= {GA_TRK_WORD_W{1'b0}};
+      regs_cmd_g2_q     <= {GA_TRK_G_W{1'b0}};
+      regs_cmd_len_q    <= {GA_TRK_LEN_W{1'b0}};
+      regs_cmd_bp_q     <= {GA_TRK_BP_W{1'b0}};
+      regs_cmd_pull_q   <= {GA_TRK_SET_W{1'b0}};
+      regs_cmd_track_q  <= {GA_TRK_SET_W{1'b0}};
+    end else if (regs_cmd_issue) begin
+      regs_cmd_op_q     <= regs_wr_op;
+      regs_cmd_chan_q   <= regs_wr_chan;
+      regs_cmd_sample_q <= regs_stage_sample_q;
+      regs_cmd_carr_q   <= regs_stage_carr_q;
+      regs_cmd_code_q   <= regs_stage_code_q;
+      regs_cmd_frac_q   <= regs_stage_frac_q;
+      regs_cmd_g2_q     <= regs_stage_g2_q;
+      regs_cmd_len_q    <= regs_stage_len_q;
+      regs_cmd_bp_q     <= regs_stage_bp_q;
+      regs_cmd_pull_q   <= regs_stage_pull_q;
+      regs_cmd_track_q  <= regs_stage_track_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Coefficient sets
+  // ---------------------------------------------------------------------------
+  // Bits outside the fields are never loaded, so synthesis removes them.
+  wire regs_coef_write = regs_write && regs_hit_coef && !regs_spacing_bad;
+
+  genvar set, word;
+  generate
+    for (set = 0; set < COEF_SETS; set = set + 1) begin : g_set
+      for (word = 0; word < COEF_WORDS; word = word + 1) begin : g_word
+        localparam [DATA_W-1:0] MASK = COEF_MASK[word*DATA_W+:DATA_W];
+        reg [DATA_W-1:0] regs_coef_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            regs_coef_q <= {DATA_W{1'b0}};
+          end else if (regs_coef_write && (regs_coef_set == set) && (regs_coef_word == word)) begin
+            regs_coef_q <= pwdata & MASK;
+          end
+        end
+
+        assign regs_coef_flat[(set*COEF_WORDS+word)*DATA_W+:DATA_W] = regs_coef_q;
+      end
+    end
+  endgenerate
+
+  wire [DATA_W-1:0] regs_coef_rd = regs_coef_flat[{regs_coef_set, regs_coef_word}*DATA_W+:DATA_W];
+
+  // ---------------------------------------------------------------------------
+  // Loop engine output
+  // ---------------------------------------------------------------------------
+  // The port is held for an APB read from its grant to its data, so a read
+  // sees the FIFO and the measurement rows as they are when it completes.
+  wire regs_hold = regs_rd_s1 || regs_rd_s2;
+  wire regs_out_take = loop_out_valid && !regs_hold;
+  wire regs_out_rpt = regs_out_take && (loop_out_type == GA_TRK_O_REPORT);
+  wire regs_out_meas = regs_out_take && (loop_out_type == GA_TRK_O_MEAS);
+  wire regs_out_set = regs_out_take && (loop_out_type == GA_TRK_O_SET_DONE);
+
+  wire [GA_TRK_CHAN_W-1:0] regs_rpt_chan = loop_out_data[GA_TRK_RPT_CHAN+:GA_TRK_CHAN_W];
+  wire regs_rpt_change = loop_out_data[GA_TRK_RPT_CHANGE];
+  wire regs_rpt_keep = regs_out_rpt && (regs_rpt_change || regs_rpt_en_pad[regs_rpt_chan]);
+  wire regs_fifo_full = (regs_fifo_count_q == FIFO_FULL);
+  wire regs_fifo_empty = (regs_fifo_count_q == {FIFO_CNT_W{1'b0}});
+  wire regs_push = regs_rpt_keep && !regs_fifo_full;
+  wire regs_drop = regs_rpt_keep && regs_fifo_full;
+  wire regs_pop = regs_ready && !pwrite && regs_hit_rpt_hi && !regs_fifo_empty;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_fifo_wr_q    <= {FIFO_PTR_W{1'b0}};
+      regs_fifo_rd_q    <= {FIFO_PTR_W{1'b0}};
+      regs_fifo_count_q <= {FIFO_CNT_W{1'b0}};
+    end else begin
+      if (regs_push) regs_fifo_wr_q <= regs_fifo_wr_q + 1'b1;
+      if (regs_pop) regs_fifo_rd_q <= regs_fifo_rd_q + 1'b1;
+      if (regs_push && !regs_pop) regs_fifo_count_q <= regs_fifo_count_q + 1'b1;
+      else if (!regs_push && regs_pop) regs_fifo_count_q <= regs_fifo_count_q - 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequence lock
+  // ---------------------------------------------------------------------------
+  // A set cut short by clearing CTRL.ENABLE leaves SEQ odd. The next set
+  // then steps it by two at its first row and to the next even value at its
+  // end, so no reader accepts words of the broken set.
+  wire regs_set_first = regs_out_meas && !regs_set_open_q;
+  wire regs_set_empty = regs_out_set && !regs_set_open_q;
+  wire regs_seq_odd = regs_seq_q[0];
+
+  // Both steps are formed from the flops, so the late handshake only selects.
+  wire regs_seq_two = (regs_set_first && regs_seq_odd) || (regs_set_empty && !regs_seq_odd);
+  wire regs_seq_one = (regs_set_first || regs_out_set) && !regs_seq_two;
+  wire [SEQ_W-1:0] regs_seq_plus_one = regs_seq_q + 1'b1;
+  wire [SEQ_W-1:0] regs_seq_plus_two = {regs_seq_q[SEQ_W-1:1] + 1'b1, regs_seq_q[0]};
+
+  wire regs_row_last = regs_out_meas && (loop_out_row == ROW_LAST);
+  wire [CHANNELS-1:0] regs_written_set;
+
+  genvar chan;
+  generate
+    for (chan = 0; chan < CHANNELS; chan = chan + 1) begin : g_written
+      assign regs_written_set[chan] = regs_row_last && (loop_out_chan == chan);
+    end
+  endgenerate
+
+  wire regs_written_clear = regs_set_first || regs_set_empty;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_seq_q      <= {SEQ_W{1'b0}};
+      regs_set_open_q <= 1'b0;
+      regs_written_q  <= {CHANNELS{1'b0}};
+    end else begin
+      if (regs_seq_two) regs_seq_q <= regs_seq_plus_two;
+      else if (regs_seq_one) regs_seq_q <= regs_seq_plus_one;
+      regs_written_q <= (regs_written_clear ? {CHANNELS{1'b0}} : regs_written_q) | regs_written_set;
+      if (!regs_enable_q || regs_out_set) regs_set_open_q <= 1'b0;
+      else if (regs_out_meas) regs_set_open_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RAM port
+  // ---------------------------------------------------------------------------
+  // Measurement row r of channel c is at 64 + 4 c + r.
+  wire [GA_TRK_RAM_AW-1:0] regs_meas_row = GA_TRK_MEAS_BASE[GA_TRK_RAM_AW-1:0] +
+                                           {regs_meas_chan, regs_meas_word[2:1]};
+  wire [GA_TRK_RAM_AW-1:0] regs_out_row = GA_TRK_MEAS_BASE[GA_TRK_RAM_AW-1:0] +
+                                          {loop_out_chan, loop_out_row};
+  wire [GA_TRK_RAM_AW-1:0] regs_rd_row = regs_hit_meas ? regs_meas_row : {2'b00, regs_fifo_rd_q};
+
+  wire regs_ram_write = regs_push || regs_out_meas;
+
+  assign regs_ram_en = regs_rd_s1 || regs_ram_write;
+  assign regs_ram_we = regs_ram_write;
+  assign regs_ram_addr  = regs_rd_s1 ? regs_rd_addr_q :
+                          regs_out_meas ? regs_out_row : {2'b00, regs_fifo_wr_q};
+  assign regs_ram_wdata = loop_out_data;
+
+  // ---------------------------------------------------------------------------
+  // Read pipeline
+  // ---------------------------------------------------------------------------
+  wire regs_rd_hi = regs_hit_meas ? regs_meas_word[0] : regs_hit_rpt_hi;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_rd_s1     <= 1'b0;
+      regs_rd_s2     <= 1'b0;
+      regs_rd_s3     <= 1'b0;
+      regs_rd_addr_q <= {GA_TRK_RAM_AW{1'b0}};
+      regs_rd_word_q <= {DATA_W{1'b0}};
+    end else begin
+      regs_rd_s1 <= regs_rd_start;
+      regs_rd_s2 <= regs_rd_s1;
+      regs_rd_s3 <= regs_rd_s2;
+      if (regs_rd_start) regs_rd_addr_q <= regs_rd_row;
+      if (regs_rd_s2) begin
+        regs_rd_word_q <= regs_rd_hi ? regs_ram_rdata[GA_TRK_RAM_DW-1:DATA_W] :
+                                       regs_ram_rdata[DATA_W-1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Interrupt causes and command errors
+  // ---------------------------------------------------------------------------
+  wire regs_loop_err = loop_err_valid && (loop_err_code != GA_TRK_OP_NONE);
+
+  wire [GA_TRK_IRQ_W-1:0] regs_irq_event;
+  assign regs_irq_event[GA_TRK_IRQ_RPT]    = regs_push;
+  assign regs_irq_event[GA_TRK_IRQ_SET]    = regs_out_set;
+  assign regs_irq_event[GA_TRK_IRQ_STATE]  = regs_out_rpt && regs_rpt_change;
+  assign regs_irq_event[GA_TRK_IRQ_CMDERR] = regs_cmd_reject || regs_loop_err;
+  assign regs_irq_event[GA_TRK_IRQ_OVF]    = regs_drop;
+  assign regs_irq_event[GA_TRK_IRQ_OVR]    = buf_ovr;
+
+  wire [GA_TRK_IRQ_W-1:0] regs_irq_clear = (regs_write && regs_hit_irq_st) ?
+      pwdata[GA_TRK_IRQ_W-1:0] : {GA_TRK_IRQ_W{1'b0}};
+
+  wire [ERR_W-1:0] regs_err_event = ({{(ERR_W - 1) {1'b0}}, regs_cmd_reject} << ERR_REJECT) |
+                                    ({{(ERR_W - 1) {1'b0}}, regs_loop_err} << loop_err_code);
+  wire [ERR_W-1:0] regs_err_clear = (regs_write && regs_hit_err) ? pwdata[ERR_W-1:0] :
+                                                                   {ERR_W{1'b0}};
+
+  // A loop error and a REJECT in one cycle leave the loop error's channel.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_irq_status_q <= {GA_TRK_IRQ_W{1'b0}};
+      regs_err_q        <= {ERR_W{1'b0}};
+      regs_err_chan_q   <= {GA_TRK_CHAN_W{1'b0}};
+    end else begin
+      regs_irq_status_q <= (regs_irq_status_q & ~regs_irq_clear) | regs_irq_event;
+      regs_err_q        <= (regs_err_q & ~regs_err_clear) | regs_err_event;
+      if (regs_loop_err) regs_err_chan_q <= loop_err_chan;
+      else if (regs_cmd_reject) regs_err_chan_q <= regs_wr_chan;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drop count and load
+  // ---------------------------------------------------------------------------
+  // A run length is compared one cycle after it is counted, so a LOAD write
+  // clears the worst case found in its own cycle.
+  wire regs_drop_write = regs_write && regs_hit_drop;
+  wire regs_load_write = regs_write && regs_hit_load;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_drop_q <= {DROP_W{1'b0}};
+    end else if (regs_drop_write) begin
+      regs_drop_q <= {{(DROP_W - 1) {1'b0}}, regs_drop};
+    end else if (regs_drop && (regs_drop_q != DROP_MAX)) begin
+      regs_drop_q <= regs_drop_q + 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_block_run_q <= {GA_TRK_CYCLES_W{1'b0}};
+      regs_block_max_q <= {GA_TRK_CYCLES_W{1'b0}};
+      regs_upd_run_q   <= {GA_TRK_UPD_W{1'b0}};
+      regs_upd_max_q   <= {GA_TRK_UPD_W{1'b0}};
+    end else begin
+      if (!corr_busy) regs_block_run_q <= {GA_TRK_CYCLES_W{1'b0}};
+      else if (regs_block_run_q != BLOCK_MAX) regs_block_run_q <= regs_block_run_q + 1'b1;
+      if (!loop_busy) regs_upd_run_q <= {GA_TRK_UPD_W{1'b0}};
+      else if (regs_upd_run_q != UPD_MAX) regs_upd_run_q <= regs_upd_run_q + 1'b1;
+
+      if (regs_load_write) begin
+        regs_block_max_q <= {GA_TRK_CYCLES_W{1'b0}};
+        regs_upd_max_q   <= {GA_TRK_UPD_W{1'b0}};
+      end else begin
+        if (regs_block_run_q > regs_block_max_q) regs_block_max_q <= regs_block_run_q;
+        if (regs_upd_run_q > regs_upd_max_q) regs_upd_max_q <= regs_upd_run_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+  wire [PAD_W-1:0] regs_written_pad = {{(PAD_W - CHANNELS) {1'b0}}, regs_written_q};
+  wire regs_chan_exists = (regs_st_chan <= CHAN_LAST);
+  wire [GA_TRK_STATUS_W-1:0] regs_status = regs_chan_exists ? loop_st_data :
+                                                               {GA_TRK_STATUS_W{1'b0}};
+  wire [GA_TRK_STATE_W-1:0] regs_state = regs_status[GA_TRK_STS_STATE+:GA_TRK_STATE_W];
+
+  wire [DATA_W-1:0] regs_meas_blank = (regs_meas_word == MEAS_W1) ?
+      {{(DATA_W - MEAS_STATE_LSB - GA_TRK_STATE_W) {1'b0}}, regs_state,
+       {MEAS_STATE_LSB{1'b0}}} : {DATA_W{1'b0}};
+
+  wire [DATA_W-1:0] regs_ram_word = regs_hit_meas ?
+      (regs_written_pad[regs_meas_chan] ? regs_rd_word_q : regs_meas_blank) :
+      (regs_fifo_empty ? {DATA_W{1'b0}} : regs_rd_word_q);
+
+  wire [DATA_W-1:0] regs_status_word = {
+    {(DATA_W - STATUS_COUNT_LSB - FIFO_CNT_W) {1'b0}},
+    regs_fifo_count_q,
+    5'd0,
+    regs_cmd_valid_q,
+    buf_halted,
+    regs_enable_q
+  };
+
+  wire [DATA_W-1:0] regs_param_word = {
+    {(DATA_W - PARAM_TRACK_LSB - GA_TRK_SET_W) {1'b0}},
+    regs_stage_track_q,
+    {(PARAM_TRACK_LSB - PARAM_PULL_LSB - GA_TRK_SET_W) {1'b0}},
+    regs_stage_pull_q,
+    {(PARAM_PULL_LSB - PARAM_BP_LSB - GA_TRK_BP_W) {1'b0}},
+    regs_stage_bp_q,
+    {(PARAM_BP_LSB - PARAM_LEN_LSB - GA_TRK_LEN_W) {1'b0}},
+    regs_stage_len_q,
+    {(PARAM_LEN_LSB - GA_TRK_G_W) {1'b0}},
+    regs_stage_g2_q
+  };
+
+  always @(*) begin
+    regs_rdata = {DATA_W{1'b0}};
+    if (regs_hit_ram) begin
+      regs_rdata = regs_ram_word;
+    end else if (regs_hit_coef) begin
+      regs_rdata = regs_coef_rd;
+    end else if (regs_hit_sts) begin
+      regs_rdata = {{(DATA_W - GA_TRK_STATUS_W) {1'b0}}, regs_status};
+    end else begin
+      case (paddr)
+        GA_TRK_R_ID: regs_rdata = GA_TRK_ID;
+        GA_TRK_R_CTRL: regs_rdata = {{(DATA_W - 1) {1'b0}}, regs_enable_q};
+        GA_TRK_R_STATUS: regs_rdata = regs_status_word;
+        GA_TRK_R_IF_WORD: regs_rdata = regs_if_word_q;
+        GA_TRK_R_TIC_LO: regs_rdata = regs_tic_lo_q;
+        GA_TRK_R_TIC_HI: regs_rdata = {{(DATA_W - HI_W) {1'b0}}, regs_tic_hi_q};
+        GA_TRK_R_TIC_PERIOD: regs_rdata = regs_tic_period_q;
+        GA_TRK_R_SEQ: regs_rdata = regs_seq_q;
+        GA_TRK_R_IRQ_STATUS: regs_rdata = {{(DATA_W - GA_TRK_IRQ_W) {1'b0}}, regs_irq_status_q};
+        GA_TRK_R_IRQ_ENABLE: regs_rdata = {{(DATA_W - GA_TRK_IRQ_W) {1'b0}}, regs_irq_enable_q};
+        GA_TRK_R_CMD_ERR:
+        regs_rdata = {
+          {(DATA_W - ERR_CHAN_LSB - GA_TRK_CHAN_W) {1'b0}},
+          regs_err_chan_q,
+          {(ERR_CHAN_LSB - ERR_W) {1'b0}},
+          regs_err_q
+        };
+        GA_TRK_R_DROP_COUNT: regs_rdata = {{(DATA_W - DROP_W) {1'b0}}, regs_drop_q};
+        GA_TRK_R_RPT_EN_LO: regs_rdata = regs_rpt_en_pad[DATA_W-1:0];
+        GA_TRK_R_RPT_EN_HI:
+        regs_rdata = {{(PAD_W - FULL_W) {1'b0}}, regs_rpt_en_pad[FULL_W-1:DATA_W]};
+        GA_TRK_R_WRITTEN_LO: regs_rdata = regs_written_pad[DATA_W-1:0];
+        GA_TRK_R_WRITTEN_HI:
+        regs_rdata = {{(PAD_W - FULL_W) {1'b0}}, regs_written_pad[FULL_W-1:DATA_W]};
+        GA_TRK_R_LOAD:
+        regs_rdata = {
+          {(DATA_W - LOAD_UPD_LSB - GA_TRK_UPD_W) {1'b0}}, regs_upd_max_q, regs_block_max_q
+        };
+        GA_TRK_R_CMD_SMP_LO: regs_rdata = regs_stage_sample_q[DATA_W-1:0];
+        GA_TRK_R_CMD_SMP_HI:
+        regs_rdata = {{(DATA_W - HI_W) {1'b0}}, regs_stage_sample_q[GA_TRK_COUNT_W-1:DATA_W]};
+        GA_TRK_R_CMD_CARR: regs_rdata = regs_stage_carr_q;
+        GA_TRK_R_CMD_CODE: regs_rdata = regs_stage_code_q;
+        GA_TRK_R_CMD_FRAC: regs_rdata = regs_stage_frac_q;
+        GA_TRK_R_CMD_PARAM: regs_rdata = regs_param_word;
+        default: regs_rdata = {DATA_W{1'b0}};
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign prdata          = regs_rdata;
+  assign pready          = regs_ready;
+  assign pslverr         = regs_ready && regs_error;
+  assign irq             = |(regs_irq_status_q & regs_irq_enable_q);
+
+  assign regs_enable     = regs_enable_q;
+  assign regs_tic        = {regs_tic_hi_q, regs_tic_lo_q};
+  assign regs_tic_period = regs_tic_period_q;
+  assign regs_tic_arm    = regs_tic_arm_q;
+  assign regs_if_word    = regs_if_word_q;
+
+  assign regs_cmd_valid  = regs_cmd_valid_q;
+  assign regs_cmd_op     = regs_cmd_op_q;
+  assign regs_cmd_chan   = regs_cmd_chan_q;
+  assign regs_cmd_sample = regs_cmd_sample_q;
+  assign regs_cmd_carr   = regs_cmd_carr_q;
+  assign regs_cmd_code   = regs_cmd_code_q;
+  assign regs_cmd_frac   = regs_cmd_frac_q;
+  assign regs_cmd_g2     = regs_cmd_g2_q;
+  assign regs_cmd_len    = regs_cmd_len_q;
+  assign regs_cmd_bp     = regs_cmd_bp_q;
+  assign regs_cmd_pull   = regs_cmd_pull_q;
+  assign regs_cmd_track  = regs_cmd_track_q;
+
+  assign regs_coef_data  = regs_coef_flat[loop_coef_sel*GA_TRK_COEF_W+:GA_TRK_COEF_W];
+  assign regs_out_ready  = !regs_hold;
+  assign regs_st_chan    = paddr[12] ? regs_meas_chan : regs_sts_chan;
+
+  // ---------------------------------------------------------------------------
+  // Size check
+  // ---------------------------------------------------------------------------
+  generate
+    if ((CHANNELS < 1) || (CHANNELS > GA_TRK_CHANNELS)) begin : g_bad_size
+      // Elaboration stops here for an unsupported size.
+      ga_trk_regs_size_unsupported u_missing ();
+    end
+  endgenerate
+
+endmodule
