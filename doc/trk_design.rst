@@ -421,7 +421,9 @@ LATE makes a running channel LOST (LATE) and a WAIT channel IDLE (LATE).
 Each clears the command in the control rows and the outstanding bit and
 sends a state report. A SNAP adds the channel's state at the time it is processed, after
 every other entry of its slot, and goes to the registers as 4
-measurement rows. A SET_DONE goes to the registers.
+measurement rows. An INT, START_DONE, STOP_DONE or LATE of a channel
+that is no longer live when it is processed is dropped without a report
+(for instance a STOP_DONE behind an INT that made the channel LOST). A SET_DONE goes to the registers.
 
 4.8 Commands
 ------------

@@ -192,7 +192,8 @@ CHAN_STATUS    8        OUTSTANDING   a command of the channel has not acted
 The integration length codes 0 to 5 select 1, 2, 4, 5, 10 and 20 ms. A
 write of ones to ``IRQ_STATUS`` or ``CMD_ERR`` clears those bits. Any write
 to ``LOAD`` clears both of its fields. ``TIC_HI`` arms the TIC when it is
-written, with the count in ``TIC_LO`` and ``TIC_HI``.
+written while CTRL.ENABLE is set, with the count in ``TIC_LO`` and
+``TIC_HI``. A write while the bank is disabled does not arm it.
 
 3.3 Coefficient sets
 --------------------
@@ -323,7 +324,7 @@ condition                                        outcome
 ===============================================  ==============================
 a command of the channel is outstanding          refused, OUTSTANDING
 START of a channel not IDLE or LOST              refused, STATE
-STOP of an IDLE or LOST channel                  channel IDLE at once
+STOP of an IDLE or LOST channel                  IDLE at once, reason cleared
 CONFIG of a channel not PULL_IN or TRACK         refused, STATE
 START                                            WAIT, outstanding
 STOP or CONFIG of a running channel              outstanding
