@@ -1,0 +1,83 @@
+# =============================================================================
+# trk_tb.mk : tracking bank top-level testbench build and tests
+# =============================================================================
+
+TRK_TB_DIR     := $(BUILD)/trk_tb
+TRK_TB_BIN     := $(TRK_TB_DIR)/obj/Vtb_ga_trk
+TRK_TB_RTL_F   := rtl/ga_trk.f
+TRK_TB_SRCS    := dv/trk/tb/tb_trk_port_sva.sv dv/trk/tb/tb_ga_trk.sv
+TRK_TB_HDRS    := dv/trk/tb/tb_trk_env.svh dv/trk/tb/tb_trk_tests.svh \
+                  dv/trk/model/ga_trk_model_dpi.svh rtl/include/ga_trk_defs.vh
+TRK_TB_RTL     := $(filter %.v,$(shell cat $(TRK_TB_RTL_F)))
+TRK_TB_SVA     := $(wildcard dv/trk/sva/*.sv)
+
+# Model sources come from dv/trk/trk_model.mk, which sorts ahead of this
+# fragment. They are compiled as C with gcc and linked as one archive.
+TRK_TB_MODEL_C := $(filter %.c,$(TRK_MODEL_SRCS))
+TRK_TB_MODEL_H := $(wildcard dv/trk/model/*.h)
+TRK_TB_MODEL_A := $(TRK_TB_DIR)/model/libga_trk_model_tb.a
+TRK_TB_CC      ?= gcc
+TRK_TB_SVDPI    = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
+
+TRK_TB_VFLAGS  := --binary --timing --assert -j 2 --top-module tb_ga_trk \
+                  --timescale 1ns/1ps -Irtl/include -Idv/trk/model -Idv/trk/tb \
+                  --x-initial unique --x-assign unique \
+                  -Wno-fatal -Wno-lint -Wno-style \
+                  -CFLAGS -O2 -LDFLAGS -lm \
+                  --Mdir $(TRK_TB_DIR)/obj
+
+# -----------------------------------------------------------------------------
+# Build, shared by every tracking bank test
+# -----------------------------------------------------------------------------
+$(TRK_TB_MODEL_A): $(TRK_TB_MODEL_C) $(TRK_TB_MODEL_H)
+	@mkdir -p $(dir $@)
+	@test -n "$(TRK_TB_MODEL_C)" || { echo "trk_tb: TRK_MODEL_SRCS is empty"; exit 1; }
+	rm -f $@
+	for f in $(TRK_TB_MODEL_C); do \
+	  $(TRK_TB_CC) -O2 -std=c99 -Idv/trk/model -I$(TRK_TB_SVDPI) -c $$f \
+	    -o $(dir $@)$$(basename $${f%.c}).o || exit 1; \
+	done
+	ar rcs $@ $(addprefix $(dir $@),$(notdir $(TRK_TB_MODEL_C:.c=.o)))
+
+$(TRK_TB_BIN): $(TRK_TB_SRCS) $(TRK_TB_HDRS) $(TRK_TB_RTL) $(TRK_TB_SVA) $(TRK_TB_MODEL_A) \
+               $(TRK_TB_RTL_F) dv/trk/trk_tb.mk
+	@mkdir -p $(TRK_TB_DIR)
+	$(VERILATOR) $(TRK_TB_VFLAGS) -f $(TRK_TB_RTL_F) $(TRK_TB_SVA) $(TRK_TB_SRCS) \
+	  $(abspath $(TRK_TB_MODEL_A)) \
+	  > $(TRK_TB_DIR)/build.txt 2>&1 || { tail -n 40 $(TRK_TB_DIR)/build.txt; exit 1; }
+
+.PHONY: trk-tb-build
+trk-tb-build: $(TRK_TB_BIN)
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+# $(call trk_tb_run,test,seed,simulator seed): the binary must exit cleanly
+# and print its own PASS line, so a crash or an early $finish reads as a
+# failure. The simulator seed sets the random power-up state of flops and RAMs.
+define trk_tb_run
+	@set -o pipefail; \
+	if $(TRK_TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(3) +test=$(1) +seed=$(2) \
+	     2>&1 | tee $(TRK_TB_DIR)/$(1).txt && grep -q '^TB PASS' $(TRK_TB_DIR)/$(1).txt; \
+	then echo "PASS $(1) seed $(2)"; else echo "FAIL $(1) seed $(2)"; exit 1; fi
+endef
+
+TESTS += trk_single trk_multi trk_edges trk_regs
+
+.PHONY: test-trk_single test-trk_multi test-trk_edges test-trk_regs
+
+test-trk_single: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_single,1105,11)
+
+test-trk_multi: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_multi,2202,22)
+
+test-trk_edges: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_edges,3303,33)
+
+test-trk_regs: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_regs,4404,44)
+
+# Build step alone, used by the mutant runs
+build-trk_%: $(TRK_TB_BIN)
+	@true
