@@ -6,6 +6,7 @@ SHELL        := /bin/bash
 BUILD        ?= build
 TOP          ?= ga_acq
 RTL_F        := rtl/ga_acq.f
+BLOCKS       := ga_acq ga_trk
 VERILATOR    ?= verilator
 export TMPDIR ?= /tmp
 
@@ -28,19 +29,27 @@ include $(filter-out dv/tb/tb.mk,$(sort $(wildcard dv/*/*.mk)))
 # Lint
 # -----------------------------------------------------------------------------
 lint:
-	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt -f $(RTL_F) --top-module $(TOP)
-	slang --quiet -f $(RTL_F) --top $(TOP)
-	@for f in $(filter %.v,$(shell cat $(RTL_F))); do \
-	  verible-verilog-format --flagfile=rtl/verible_format.flags --verify $$f || exit 1; \
+	@for top in $(BLOCKS); do \
+	  echo "lint $$top"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt -f rtl/$$top.f --top-module $$top || exit 1; \
+	  slang --quiet -f rtl/$$top.f --top $$top || exit 1; \
+	  for f in $$(grep '\.v$$' rtl/$$top.f); do \
+	    verible-verilog-format --flagfile=rtl/verible_format.flags --verify $$f || exit 1; \
+	  done; \
 	done
-	@echo "PASS format"
+	@echo "PASS lint and format"
 
 # -----------------------------------------------------------------------------
 # Elaboration check
 # -----------------------------------------------------------------------------
 elab:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@for top in $(BLOCKS); do \
+	  echo "elab $$top"; \
+	  yosys -q -l $(BUILD)/elab/$$top.log \
+	    -p "read_slang -f rtl/$$top.f --top $$top; hierarchy -check -top $$top; script syn/elab.ys" \
+	    || exit 1; \
+	done
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -58,15 +67,26 @@ test-long:
 # -----------------------------------------------------------------------------
 SYN_DIR      := $(BUILD)/syn
 SYN_RESULTS   = $(SYN_DIR)/results/ihp-sg13g2/ga_acq/base
+SYN_TRK_DIR  := $(BUILD)/syn_trk
 
-.PHONY: synth
-synth:
-	rm -rf $(SYN_DIR) && mkdir -p $(SYN_DIR)
-	$(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$$(nproc) synth
-	GA_NETLIST=$(SYN_RESULTS)/1_2_yosys.v GA_SDC=$(CURDIR)/syn/constraint.sdc \
-	  sta -no_init -exit syn/sta_synth.tcl | tee $(SYN_DIR)/timing.txt
-	syn/report_cells $(SYN_DIR)/reports/ihp-sg13g2/ga_acq/base/synth_stat.txt
+# $(call synth_run,top,folder,config,sdc)
+define synth_run
+	rm -rf $(2) && mkdir -p $(2)
+	$(MAKE) -C $(2) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/$(3) NUM_CORES=$$(nproc) synth
+	GA_TOP=$(1) GA_NETLIST=$(2)/results/ihp-sg13g2/$(1)/base/1_2_yosys.v GA_SDC=$(CURDIR)/$(4) \
+	  sta -no_init -exit syn/sta_synth.tcl | tee $(2)/timing.txt
+	syn/report_cells $(2)/reports/ihp-sg13g2/$(1)/base/synth_stat.txt
+endef
+
+.PHONY: synth synth-acq synth-trk
+synth: synth-acq synth-trk
+
+synth-acq:
+	$(call synth_run,ga_acq,$(SYN_DIR),syn/config.mk,syn/constraint.sdc)
+
+synth-trk:
+	$(call synth_run,ga_trk,$(SYN_TRK_DIR),syn/trk/config.mk,syn/trk/constraint.sdc)
 
 # -----------------------------------------------------------------------------
 # Layout and sign-off timing at the slow and fast corners (outside CI)
@@ -85,11 +105,17 @@ pnr:
 # Mutants
 # -----------------------------------------------------------------------------
 MUTANT_UNITS ?= fe capture code fft corr_acc peak seq
+MUTANT_TRK_UNITS ?= trk_buf trk_corr trk_loop trk_regs
 MUTANT_JOBS  ?= 4
 
-.PHONY: mutants
-mutants:
-	dv/mutants/run_mutants "$(MUTANT_UNITS)" $(MUTANT_JOBS)
+.PHONY: mutants mutants-acq mutants-trk
+mutants: mutants-acq mutants-trk
+
+mutants-acq:
+	dv/mutants/run_mutants "$(MUTANT_UNITS)" $(MUTANT_JOBS) dv/mutants/mutants.tsv
+
+mutants-trk:
+	dv/mutants/run_mutants "$(MUTANT_TRK_UNITS)" $(MUTANT_JOBS) dv/mutants/mutants_trk.tsv
 
 # -----------------------------------------------------------------------------
 # Per-landing checks

@@ -1,9 +1,7 @@
 # =============================================================================
-# elab.ys : whole-design elaboration check
+# elab.ys : elaboration checks after read_slang and hierarchy
 # =============================================================================
 
-read_slang -f rtl/ga_acq.f --top ga_acq
-hierarchy -check -top ga_acq
 proc
 flatten
 opt_clean

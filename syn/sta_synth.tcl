@@ -10,7 +10,7 @@ foreach lib [glob $sram/RM_IHPSG13_1P_*_slow_1p08V_125C.lib] {
   read_liberty $lib
 }
 read_verilog $::env(GA_NETLIST)
-link_design ga_acq
+link_design $::env(GA_TOP)
 read_sdc $::env(GA_SDC)
 
 # Wire load is not modelled before placement, so this is a logic-depth check.

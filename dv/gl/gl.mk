@@ -21,7 +21,7 @@ gl: test-gl_reset_x test-gl_single_bin
 # Netlist, model results and simulator build
 # -----------------------------------------------------------------------------
 $(GL_NETLIST): $(TB_RTL) $(wildcard rtl/include/*.vh) $(RTL_F) syn/config.mk syn/constraint.sdc
-	$(MAKE) synth
+	$(MAKE) synth-acq
 
 $(GL_DIR)/gl_expect: dv/gl/gl_expect.c dv/model/ga_model.c dv/model/ga_siggen.c dv/model/ga_model.h
 	@mkdir -p $(GL_DIR)
