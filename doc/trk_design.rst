@@ -153,23 +153,22 @@ times the sign-extended carrier word.
 -------------------------------
 
 The prompt position of lane k is counted in 2^-16 chip from the start of
-chip code_chip. With F = code_frac[31:16] and
+chip code_chip. With F = code_frac[31:16] and W = code_word[31:16], the
+lane positions are
 
-   D = ((code_frac + 16 x code_word) >> 16) - F       (34-bit sum, D below 2^17)
+   P_k = F + k x W,   k = 0 to 15.
 
-the lane positions are
-
-   P_k = F + ((k x D) >> 4),   k = 0 to 15.
-
-So lane 16 would land exactly on the next cycle's lane 0. After a full
-cycle, {code_chip, code_frac} steps by 16 x code_word (a 36-bit sum whose
-carry adds 0, 1 or 2 to code_chip), and code_chip is reduced by 1023 if an
-epoch was found in the cycle.
+W is fixed for a block, so the lane offsets k x W are formed once per
+slot. F and W are truncated, so P_k never runs ahead of the exact code
+phase of its sample and trails it by less than 16 x 2^-16 chip. After a
+full cycle, {code_chip, code_frac} steps by 16 x code_word (a 36-bit sum
+whose carry adds 0, 1 or 2 to code_chip), and code_chip is reduced by 1023
+if an epoch was found in the cycle.
 
 The unwrapped chip of lane k is U_k = code_chip + (P_k >> 16). An epoch is
-at the first lane k of the cycle with U_k >= 1023, so code_chip runs past
-1022 for at most one cycle when the crossing falls between lane 15 and
-the next lane 0. The chip bit of a lane offset o (o = -1 to 2) is bit
+at the first lane k of the cycle with U_k >= 1023. A crossing that the
+truncated positions of a cycle miss is found at lane 0 of the next cycle,
+because code_chip then runs past 1022 for that one cycle. The chip bit of a lane offset o (o = -1 to 2) is bit
 (code_chip + o) mod 1023 of the code, where chip 0 is G1 = all ones and
 G2 = the START's G2 state, and the chip value is +1 for bit 0 and -1 for
 bit 1.
