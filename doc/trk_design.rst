@@ -166,9 +166,12 @@ whose carry adds 0, 1 or 2 to code_chip), and code_chip is reduced by 1023
 if an epoch was found in the cycle.
 
 The unwrapped chip of lane k is U_k = code_chip + (P_k >> 16). An epoch is
-at the first lane k of the cycle with U_k >= 1023. A crossing that the
-truncated positions of a cycle miss is found at lane 0 of the next cycle,
-because code_chip then runs past 1022 for that one cycle. The chip bit of a lane offset o (o = -1 to 2) is bit
+at the first lane k of the cycle with U_k >= 1023. Because the positions
+trail, an epoch (the start epoch included) can be found one sample after
+its exact sample, and a crossing that the lanes of a cycle miss is found
+at lane 0 of the next cycle, with code_chip above 1022 for that cycle. The
+exact snapshot of 3.10 counts an epoch from its exact sample, so the two
+can differ by one epoch on that one sample. The chip bit of a lane offset o (o = -1 to 2) is bit
 (code_chip + o) mod 1023 of the code, where chip 0 is G1 = all ones and
 G2 = the START's G2 state, and the chip value is +1 for bit 0 and -1 for
 bit 1.

@@ -259,11 +259,11 @@ int trk_carr_index(uint32_t carr_phase, uint32_t carr_word, int lane)
 void trk_lane_pos(uint32_t code_frac, uint32_t code_word, uint32_t pos[TRK_LANES])
 {
   uint32_t f = code_frac >> 16;
-  uint32_t d = (uint32_t)(((uint64_t)code_frac + 16ull * code_word) >> 16) - f;
+  uint32_t w = code_word >> 16;
   int      k;
 
   for (k = 0; k < TRK_LANES; k++)
-    pos[k] = f + (((uint32_t)k * d) >> 4);
+    pos[k] = f + (uint32_t)k * w;
 }
 
 int trk_code_cycle(uint32_t *chip, uint32_t *frac, uint32_t code_word)

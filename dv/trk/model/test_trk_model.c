@@ -282,57 +282,122 @@ static void test_lfsr(void)
 /* =============================================================================
  * Code NCO, lane positions and epochs
  * ============================================================================= */
+typedef struct {
+  long pos, epoch, chip, count;
+  long late, carried, found;
+} nco_tally;
+
+/* sample index of the first sample whose exact code phase reaches crossing j */
+static uint64_t crossing_sample(uint64_t start, uint32_t code_word, uint64_t j)
+{
+  uint64_t target = j * ((uint64_t)TRK_CODE_LEN << 32);
+
+  return target <= start ? 0 : (target - start + code_word - 1) / code_word;
+}
+
+/* Every lane position and every epoch is checked against the exact phase of
+   its sample, start + n x code_word. Truncation may only delay an epoch, and
+   by one sample at most, because the lag is far below one code step. */
+static void code_run(uint32_t code_word, uint32_t chip, uint32_t frac, long cycles, nco_tally *t)
+{
+  uint64_t start  = ((uint64_t)chip << 32) | frac;
+  uint64_t next   = crossing_sample(start, code_word, 1);
+  uint64_t epochs = 0, end;
+  long     cyc;
+
+  for (cyc = 0; cyc < cycles; cyc++) {
+    uint64_t first = 16ull * (uint64_t)cyc;
+    uint32_t pos[TRK_LANES];
+    int      k, lane;
+
+    trk_lane_pos(frac, code_word, pos);
+    for (k = 0; k < TRK_LANES; k++) {
+      uint64_t exact = (uint64_t)frac + (uint64_t)k * code_word;
+      uint64_t held  = (uint64_t)pos[k] << 16;
+      if (pos[k] != (frac >> 16) + (uint32_t)k * (code_word >> 16))
+        t->pos++;
+      if (held > exact || exact - held >= 16ull << 16)
+        t->pos++;
+    }
+
+    if (chip >= TRK_CODE_LEN && next != first && next + 1 != first)
+      t->chip++;
+    lane = trk_code_cycle(&chip, &frac, code_word);
+    if (chip > 1024)
+      t->chip++;
+
+    /* epoch at the exact sample or the one after */
+    if (lane >= 0) {
+      uint64_t at = first + (uint64_t)lane;
+      if (at < next || at > next + 1)
+        t->epoch++;
+      if (at == next + 1) {
+        t->late++;
+        if (lane == 0)
+          t->carried++;
+      }
+      t->found++;
+      epochs++;
+      next = crossing_sample(start, code_word, epochs + 1);
+    } else if (next < first + TRK_LANES - 1) {
+      t->epoch++;
+    }
+  }
+
+  /* one epoch per 1023 chips, with a crossing at the last sample pending */
+  if ((((uint64_t)chip << 32) | frac) + epochs * ((uint64_t)TRK_CODE_LEN << 32) !=
+      start + 16ull * (uint64_t)cycles * code_word)
+    t->count++;
+  end = 16ull * (uint64_t)cycles;
+  if (chip >= TRK_CODE_LEN && (next + 1 < end || next > end))
+    t->count++;
+  if (chip < TRK_CODE_LEN && next < end)
+    t->count++;
+}
+
 static void test_code_nco(void)
 {
-  int t, bad_pos = 0, bad_epoch = 0, bad_lane = 0;
+  nco_tally t = {0}, grid = {0}, edge = {0};
+  uint32_t  cw;
+  int       r;
 
-  for (t = 0; t < 40; t++) {
-    uint32_t cw    = TRK_CODE_MIN + rnd32() % (TRK_CODE_MAX - TRK_CODE_MIN + 1);
-    uint32_t chip  = rnd32() % TRK_CODE_LEN;
-    uint32_t frac  = rnd32();
-    uint64_t total = ((uint64_t)chip << 32) | frac;
-    long     epochs = 0, cyc;
-    uint64_t start  = total;
-
-    for (cyc = 0; cyc < 200000; cyc++) {
-      uint32_t pos[TRK_LANES];
-      int      k, lane, exact_lane = -1;
-
-      trk_lane_pos(frac, cw, pos);
-      for (k = 0; k < TRK_LANES; k++) {
-        int64_t exact = (int64_t)frac + (int64_t)k * cw;
-        int64_t diff  = (int64_t)pos[k] * 65536 - exact;
-        if (diff > 0 || diff <= -2 * 65536)
-          bad_pos++;
-        if (exact_lane < 0 && (uint64_t)chip * 0x100000000ull + (uint64_t)exact >=
-                                  (uint64_t)TRK_CODE_LEN << 32)
-          exact_lane = k;
-      }
-      lane = trk_code_cycle(&chip, &frac, cw);
-      if (lane >= 0)
-        epochs++;
-      if (lane != exact_lane && !(lane >= 0 && exact_lane >= 0 && abs(lane - exact_lane) <= 1) &&
-          !(exact_lane == 15 && lane < 0) && !(exact_lane < 0 && lane == 15))
-        bad_lane++;
-      total += 16ull * cw;
-      if (chip > 1024)
-        bad_pos++;
-    }
-    /* one epoch per 1023 chips of travel */
-    if (epochs != (long)(total / ((uint64_t)TRK_CODE_LEN << 32)) -
-                      (long)(start / ((uint64_t)TRK_CODE_LEN << 32)) &&
-        epochs != (long)(total / ((uint64_t)TRK_CODE_LEN << 32)) -
-                      (long)(start / ((uint64_t)TRK_CODE_LEN << 32)) - 1)
-      bad_epoch++;
-    if ((((uint64_t)chip << 32) | frac) + (uint64_t)epochs * ((uint64_t)TRK_CODE_LEN << 32) !=
-        total)
-      bad_epoch++;
+  /* random words, half of them with a large truncated part */
+  for (r = 0; r < 40; r++) {
+    cw = TRK_CODE_MIN + rnd32() % (TRK_CODE_MAX - TRK_CODE_MIN + 1);
+    if (r & 1)
+      cw |= 0xfff0u;
+    code_run(cw, rnd32() % TRK_CODE_LEN, rnd32(), 200000, &t);
   }
-  CHECK(bad_pos == 0, "%d lane positions off the exact position by more than 2^-16 chip",
-        bad_pos);
-  CHECK(bad_epoch == 0, "%d runs with an epoch count off the chips travelled", bad_epoch);
-  CHECK(bad_lane == 0, "%d epochs more than one lane from the exact crossing", bad_lane);
-  printf("code NCO: 40 runs of 200,000 cycles, epochs and lanes consistent\n");
+
+  /* word and fraction on the 2^-16 grid, so no lane position is truncated */
+  code_run(0x10000000u, 17, 0x12340000u, 100000, &grid);
+  code_run(0x0f020000u, 1000, 0u, 100000, &grid);
+
+  /* exact crossing at 1023.0 on lane 15, which the truncated P_15 misses */
+  cw = 0x0fffffffu;
+  code_run(cw, 1022, 0u - 15u * cw, 1, &edge);
+  code_run(cw, 1022, 0u - 15u * cw, 2, &edge);
+  code_run(cw, 1022, 0u - 15u * cw, 100000, &edge);
+
+  CHECK(t.pos == 0 && grid.pos == 0 && edge.pos == 0,
+        "%ld lane positions off F + k x W, ahead of the exact phase or 16 x 2^-16 chip behind",
+        t.pos + grid.pos + edge.pos);
+  CHECK(t.epoch == 0 && grid.epoch == 0 && edge.epoch == 0,
+        "%ld epochs early, more than one sample late or missed", t.epoch + grid.epoch + edge.epoch);
+  CHECK(t.chip == 0 && grid.chip == 0 && edge.chip == 0,
+        "%ld cycles with code_chip past 1022 away from a crossing, or past 1024",
+        t.chip + grid.chip + edge.chip);
+  CHECK(t.count == 0 && grid.count == 0 && edge.count == 0,
+        "%ld runs with an epoch count off the chips travelled", t.count + grid.count + edge.count);
+  CHECK(grid.late == 0 && grid.found > 100, "untruncated runs: %ld of %ld epochs late",
+        grid.late, grid.found);
+  CHECK(edge.carried >= 2 && edge.found >= 2, "lane 15 crossing carried %ld times in %ld epochs",
+        edge.carried, edge.found);
+  CHECK(t.late > 0 && t.late < t.found / 20, "random runs: %ld of %ld epochs one sample late",
+        t.late, t.found);
+  printf("code NCO: %ld epochs, %ld one sample late, %ld of them carried to lane 0\n",
+         t.found + grid.found + edge.found, t.late + grid.late + edge.late,
+         t.carried + grid.carried + edge.carried);
 }
 
 /* =============================================================================
