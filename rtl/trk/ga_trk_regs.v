@@ -75,21 +75,23 @@ module ga_trk_regs #(
   localparam integer DATA_W      = 32;
   localparam integer PAD_W       = 64;
   localparam integer FULL_W      = GA_TRK_CHANNELS;
-  localparam integer FIFO_PTR_W  = 6;
+  localparam integer FIFO_PTR_W  = 7;
   localparam integer FIFO_CNT_W  = 7;
   localparam integer SEQ_W       = 32;
   localparam integer DROP_W      = 16;
-  localparam integer HI_W    = GA_TRK_COUNT_W - DATA_W;
+  localparam integer HI_W        = GA_TRK_COUNT_W - DATA_W;
   localparam integer COEF_SETS   = 4;
   localparam integer COEF_WORDS  = 8;
+  localparam integer COEF_ALL    = COEF_SETS * COEF_WORDS;
+  localparam integer INDEX_W     = 5;
+  localparam integer CMD_INDEX_W = 3;
   localparam integer CHAN_LAST_N = CHANNELS - 1;
 
-  localparam [  GA_TRK_CHAN_W-1:0] CHAN_LAST = CHAN_LAST_N[GA_TRK_CHAN_W-1:0];
-  localparam [  GA_TRK_CHAN_W-1:0] CHAN_FULL = GA_TRK_CHANNELS[GA_TRK_CHAN_W-1:0];
-  localparam [     FIFO_CNT_W-1:0] FIFO_FULL = GA_TRK_FIFO_DEPTH[FIFO_CNT_W-1:0];
-  localparam [         DROP_W-1:0] DROP_MAX  = {DROP_W{1'b1}};
+  localparam [GA_TRK_CHAN_W-1:0] CHAN_LAST = CHAN_LAST_N[GA_TRK_CHAN_W-1:0];
+  localparam [GA_TRK_CHAN_W-1:0] CHAN_FULL = GA_TRK_CHANNELS[GA_TRK_CHAN_W-1:0];
+  localparam [DROP_W-1:0]        DROP_MAX  = {DROP_W{1'b1}};
   localparam [GA_TRK_CYCLES_W-1:0] BLOCK_MAX = {GA_TRK_CYCLES_W{1'b1}};
-  localparam [   GA_TRK_UPD_W-1:0] UPD_MAX   = {GA_TRK_UPD_W{1'b1}};
+  localparam [GA_TRK_UPD_W-1:0]    UPD_MAX   = {GA_TRK_UPD_W{1'b1}};
 
   // ---------------------------------------------------------------------------
   // Register fields
@@ -116,6 +118,35 @@ module ga_trk_regs #(
   localparam [2:0]                  MEAS_W1     = 3'd1;
   localparam [GA_TRK_ROW_W-1:0]     ROW_LAST    = 2'd3;
 
+  // Word index of each register in the low page and in the command page
+  localparam [INDEX_W-1:0] I_ID         = GA_TRK_R_ID[6:2];
+  localparam [INDEX_W-1:0] I_CTRL       = GA_TRK_R_CTRL[6:2];
+  localparam [INDEX_W-1:0] I_STATUS     = GA_TRK_R_STATUS[6:2];
+  localparam [INDEX_W-1:0] I_IF_WORD    = GA_TRK_R_IF_WORD[6:2];
+  localparam [INDEX_W-1:0] I_TIC_LO     = GA_TRK_R_TIC_LO[6:2];
+  localparam [INDEX_W-1:0] I_TIC_HI     = GA_TRK_R_TIC_HI[6:2];
+  localparam [INDEX_W-1:0] I_TIC_PERIOD = GA_TRK_R_TIC_PERIOD[6:2];
+  localparam [INDEX_W-1:0] I_SEQ        = GA_TRK_R_SEQ[6:2];
+  localparam [INDEX_W-1:0] I_IRQ_STATUS = GA_TRK_R_IRQ_STATUS[6:2];
+  localparam [INDEX_W-1:0] I_IRQ_ENABLE = GA_TRK_R_IRQ_ENABLE[6:2];
+  localparam [INDEX_W-1:0] I_CMD_ERR    = GA_TRK_R_CMD_ERR[6:2];
+  localparam [INDEX_W-1:0] I_DROP_COUNT = GA_TRK_R_DROP_COUNT[6:2];
+  localparam [INDEX_W-1:0] I_RPT_LO     = GA_TRK_R_RPT_LO[6:2];
+  localparam [INDEX_W-1:0] I_RPT_HI     = GA_TRK_R_RPT_HI[6:2];
+  localparam [INDEX_W-1:0] I_RPT_EN_LO  = GA_TRK_R_RPT_EN_LO[6:2];
+  localparam [INDEX_W-1:0] I_RPT_EN_HI  = GA_TRK_R_RPT_EN_HI[6:2];
+  localparam [INDEX_W-1:0] I_WRITTEN_LO = GA_TRK_R_WRITTEN_LO[6:2];
+  localparam [INDEX_W-1:0] I_WRITTEN_HI = GA_TRK_R_WRITTEN_HI[6:2];
+  localparam [INDEX_W-1:0] I_LOAD       = GA_TRK_R_LOAD[6:2];
+
+  localparam [CMD_INDEX_W-1:0] I_SMP_LO = GA_TRK_R_CMD_SMP_LO[4:2];
+  localparam [CMD_INDEX_W-1:0] I_SMP_HI = GA_TRK_R_CMD_SMP_HI[4:2];
+  localparam [CMD_INDEX_W-1:0] I_CARR   = GA_TRK_R_CMD_CARR[4:2];
+  localparam [CMD_INDEX_W-1:0] I_CODE   = GA_TRK_R_CMD_CODE[4:2];
+  localparam [CMD_INDEX_W-1:0] I_FRAC   = GA_TRK_R_CMD_FRAC[4:2];
+  localparam [CMD_INDEX_W-1:0] I_PARAM  = GA_TRK_R_CMD_PARAM[4:2];
+  localparam [CMD_INDEX_W-1:0] I_CMD    = GA_TRK_R_CMD[4:2];
+
   // Bits of each coefficient word that hold a field, words 7 down to 0
   localparam [GA_TRK_COEF_W-1:0] COEF_MASK = {
     32'h0000_0000, 32'h0000_FFFF, 32'hFFFF_FF1F, 32'h3FFF_FFFF,
@@ -128,8 +159,8 @@ module ga_trk_regs #(
   // ---------------------------------------------------------------------------
   // verilog_format: off
   reg                                regs_live_q;
-  reg  [                 DATA_W-1:0] regs_rdata;
-  reg                                regs_small_hit;
+  reg  [                 DATA_W-1:0] regs_low_rd;
+  reg  [                 DATA_W-1:0] regs_cmd_rd;
 
   reg                                regs_enable_q;
   reg  [          GA_TRK_WORD_W-1:0] regs_if_word_q;
@@ -167,11 +198,10 @@ module ga_trk_regs #(
   reg  [           GA_TRK_SET_W-1:0] regs_cmd_pull_q;
   reg  [           GA_TRK_SET_W-1:0] regs_cmd_track_q;
 
-  wire [COEF_SETS*GA_TRK_COEF_W-1:0] regs_coef_flat;
+  wire [   COEF_ALL*DATA_W-1:0] regs_coef_flat;
 
   reg  [             FIFO_PTR_W-1:0] regs_fifo_wr_q;
   reg  [             FIFO_PTR_W-1:0] regs_fifo_rd_q;
-  reg  [             FIFO_CNT_W-1:0] regs_fifo_count_q;
   reg  [                  SEQ_W-1:0] regs_seq_q;
   reg                                regs_set_open_q;
   reg  [               CHANNELS-1:0] regs_written_q;
@@ -179,79 +209,74 @@ module ga_trk_regs #(
   reg                                regs_rd_s1;
   reg                                regs_rd_s2;
   reg                                regs_rd_s3;
-  reg  [          GA_TRK_RAM_AW-1:0] regs_rd_addr_q;
-  reg  [                 DATA_W-1:0] regs_rd_word_q;
 
   reg  [        GA_TRK_CYCLES_W-1:0] regs_block_run_q;
   reg  [        GA_TRK_CYCLES_W-1:0] regs_block_max_q;
   reg  [           GA_TRK_UPD_W-1:0] regs_upd_run_q;
   reg  [           GA_TRK_UPD_W-1:0] regs_upd_max_q;
+  reg                                regs_block_lag_q;
+  reg                                regs_upd_lag_q;
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------
+  // Five pages, each found from the top address bits alone. CHAN_STATUS and
+  // MEAS keep their 48-channel size at every CHANNELS.
   wire regs_aligned = (paddr[1:0] == 2'b00);
+  wire [INDEX_W-1:0] regs_index = paddr[6:2];
+  wire [CMD_INDEX_W-1:0] regs_cmd_index = paddr[4:2];
   wire [GA_TRK_CHAN_W-1:0] regs_sts_chan = paddr[7:2];
   wire [GA_TRK_CHAN_W-1:0] regs_meas_chan = paddr[10:5];
   wire [2:0] regs_meas_word = paddr[4:2];
-  wire [GA_TRK_SET_W-1:0] regs_coef_set = paddr[6:5];
   wire [2:0] regs_coef_word = paddr[4:2];
 
-  // CHAN_STATUS and MEAS keep their 48-channel size at every CHANNELS
+  wire regs_page_low = regs_aligned && (paddr[13:7] == GA_TRK_R_ID[13:7]);
+  wire regs_page_cmd = regs_aligned && (paddr[13:5] == GA_TRK_R_CMD_SMP_LO[13:5]);
   wire regs_hit_coef = regs_aligned && (paddr[13:7] == GA_TRK_R_COEF[13:7]);
   wire regs_hit_sts = regs_aligned && (paddr[13:8] == GA_TRK_R_CHAN_STS[13:8]) &&
                       (regs_sts_chan < CHAN_FULL);
   wire regs_hit_meas = regs_aligned && (paddr[13:11] == GA_TRK_R_MEAS[13:11]) &&
                        (regs_meas_chan < CHAN_FULL);
 
-  wire regs_hit_ctrl = (paddr == GA_TRK_R_CTRL);
-  wire regs_hit_if = (paddr == GA_TRK_R_IF_WORD);
-  wire regs_hit_tic_lo = (paddr == GA_TRK_R_TIC_LO);
-  wire regs_hit_tic_hi = (paddr == GA_TRK_R_TIC_HI);
-  wire regs_hit_period = (paddr == GA_TRK_R_TIC_PERIOD);
-  wire regs_hit_irq_st = (paddr == GA_TRK_R_IRQ_STATUS);
-  wire regs_hit_irq_en = (paddr == GA_TRK_R_IRQ_ENABLE);
-  wire regs_hit_err = (paddr == GA_TRK_R_CMD_ERR);
-  wire regs_hit_drop = (paddr == GA_TRK_R_DROP_COUNT);
-  wire regs_hit_rpt_lo = (paddr == GA_TRK_R_RPT_LO);
-  wire regs_hit_rpt_hi = (paddr == GA_TRK_R_RPT_HI);
-  wire regs_hit_en_lo = (paddr == GA_TRK_R_RPT_EN_LO);
-  wire regs_hit_en_hi = (paddr == GA_TRK_R_RPT_EN_HI);
-  wire regs_hit_load = (paddr == GA_TRK_R_LOAD);
-  wire regs_hit_smp_lo = (paddr == GA_TRK_R_CMD_SMP_LO);
-  wire regs_hit_smp_hi = (paddr == GA_TRK_R_CMD_SMP_HI);
-  wire regs_hit_carr = (paddr == GA_TRK_R_CMD_CARR);
-  wire regs_hit_code = (paddr == GA_TRK_R_CMD_CODE);
-  wire regs_hit_frac = (paddr == GA_TRK_R_CMD_FRAC);
-  wire regs_hit_param = (paddr == GA_TRK_R_CMD_PARAM);
-  wire regs_hit_cmd = (paddr == GA_TRK_R_CMD);
+  wire regs_low_mapped = (regs_index <= I_LOAD);
+  wire regs_cmd_mapped = (regs_cmd_index <= I_CMD);
+
+  wire regs_hit_ctrl = regs_page_low && (regs_index == I_CTRL);
+  wire regs_hit_if = regs_page_low && (regs_index == I_IF_WORD);
+  wire regs_hit_tic_lo = regs_page_low && (regs_index == I_TIC_LO);
+  wire regs_hit_tic_hi = regs_page_low && (regs_index == I_TIC_HI);
+  wire regs_hit_period = regs_page_low && (regs_index == I_TIC_PERIOD);
+  wire regs_hit_irq_st = regs_page_low && (regs_index == I_IRQ_STATUS);
+  wire regs_hit_irq_en = regs_page_low && (regs_index == I_IRQ_ENABLE);
+  wire regs_hit_err = regs_page_low && (regs_index == I_CMD_ERR);
+  wire regs_hit_drop = regs_page_low && (regs_index == I_DROP_COUNT);
+  wire regs_hit_rpt_lo = regs_page_low && (regs_index == I_RPT_LO);
+  wire regs_hit_rpt_hi = regs_page_low && (regs_index == I_RPT_HI);
+  wire regs_hit_en_lo = regs_page_low && (regs_index == I_RPT_EN_LO);
+  wire regs_hit_en_hi = regs_page_low && (regs_index == I_RPT_EN_HI);
+  wire regs_hit_load = regs_page_low && (regs_index == I_LOAD);
+
+  wire regs_hit_smp_lo = regs_page_cmd && (regs_cmd_index == I_SMP_LO);
+  wire regs_hit_smp_hi = regs_page_cmd && (regs_cmd_index == I_SMP_HI);
+  wire regs_hit_carr = regs_page_cmd && (regs_cmd_index == I_CARR);
+  wire regs_hit_code = regs_page_cmd && (regs_cmd_index == I_CODE);
+  wire regs_hit_frac = regs_page_cmd && (regs_cmd_index == I_FRAC);
+  wire regs_hit_param = regs_page_cmd && (regs_cmd_index == I_PARAM);
+  wire regs_hit_cmd = regs_page_cmd && (regs_cmd_index == I_CMD);
 
   wire regs_hit_rpt = regs_hit_rpt_lo || regs_hit_rpt_hi;
   wire regs_hit_ram = regs_hit_rpt || regs_hit_meas;
 
-  always @(*) begin
-    case (paddr)
-      GA_TRK_R_ID, GA_TRK_R_CTRL, GA_TRK_R_STATUS, GA_TRK_R_IF_WORD, GA_TRK_R_TIC_LO,
-      GA_TRK_R_TIC_HI, GA_TRK_R_TIC_PERIOD, GA_TRK_R_SEQ, GA_TRK_R_IRQ_STATUS,
-      GA_TRK_R_IRQ_ENABLE, GA_TRK_R_CMD_ERR, GA_TRK_R_DROP_COUNT, GA_TRK_R_RPT_LO,
-      GA_TRK_R_RPT_HI, GA_TRK_R_RPT_EN_LO, GA_TRK_R_RPT_EN_HI, GA_TRK_R_WRITTEN_LO,
-      GA_TRK_R_WRITTEN_HI, GA_TRK_R_LOAD, GA_TRK_R_CMD_SMP_LO, GA_TRK_R_CMD_SMP_HI,
-      GA_TRK_R_CMD_CARR, GA_TRK_R_CMD_CODE, GA_TRK_R_CMD_FRAC, GA_TRK_R_CMD_PARAM,
-      GA_TRK_R_CMD:
-      regs_small_hit = 1'b1;
-      default: regs_small_hit = 1'b0;
-    endcase
-  end
-
-  wire regs_mapped = regs_small_hit || regs_hit_coef || regs_hit_sts || regs_hit_meas;
+  wire regs_mapped = (regs_page_low && regs_low_mapped) || (regs_page_cmd && regs_cmd_mapped) ||
+                     regs_hit_coef || regs_hit_sts || regs_hit_meas;
 
   // ---------------------------------------------------------------------------
   // Access phase
   // ---------------------------------------------------------------------------
-  // A read of RPT_LO, RPT_HI or MEAS takes the RAM port in its second access
-  // cycle and completes in its fourth. Every other access completes in its
-  // first access cycle.
+  // A read of RPT_LO, RPT_HI or MEAS takes the RAM port in its third access
+  // cycle and completes in its fourth with the RAM output. Every other
+  // access completes in its first access cycle.
   wire regs_access = regs_live_q && psel && penable;
   wire regs_write = regs_access && pwrite;
   wire regs_ram_read = regs_access && !pwrite && regs_hit_ram;
@@ -302,9 +327,8 @@ module ga_trk_regs #(
   wire regs_enable_d = (regs_write && regs_hit_ctrl) ? pwdata[0] : regs_enable_q;
 
   wire [PAD_W-1:0] regs_rpt_en_pad = {{(PAD_W - CHANNELS) {1'b0}}, regs_rpt_en_q};
-  wire [FULL_W-1:0] regs_rpt_en_wr = regs_hit_en_lo ?
-      {regs_rpt_en_pad[FULL_W-1:DATA_W], pwdata} :
-      {pwdata[FULL_W-DATA_W-1:0], regs_rpt_en_pad[DATA_W-1:0]};
+  wire [FULL_W-1:0] regs_rpt_en_lo_wr = {regs_rpt_en_pad[FULL_W-1:DATA_W], pwdata};
+  wire [FULL_W-1:0] regs_rpt_en_hi_wr = {pwdata[FULL_W-DATA_W-1:0], regs_rpt_en_pad[DATA_W-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -324,7 +348,8 @@ module ga_trk_regs #(
         if (regs_hit_tic_lo) regs_tic_lo_q <= pwdata;
         if (regs_hit_tic_hi) regs_tic_hi_q <= pwdata[HI_W-1:0];
         if (regs_hit_period && !regs_period_bad) regs_tic_period_q <= pwdata;
-        if (regs_hit_en_lo || regs_hit_en_hi) regs_rpt_en_q <= regs_rpt_en_wr[CHANNELS-1:0];
+        if (regs_hit_en_lo) regs_rpt_en_q <= regs_rpt_en_lo_wr[CHANNELS-1:0];
+        if (regs_hit_en_hi) regs_rpt_en_q <= regs_rpt_en_hi_wr[CHANNELS-1:0];
         if (regs_hit_irq_en) regs_irq_enable_q <= pwdata[GA_TRK_IRQ_W-1:0];
       end
     end
@@ -407,59 +432,90 @@ module ga_trk_regs #(
   // ---------------------------------------------------------------------------
   // Bits outside the fields are never loaded, so synthesis removes them.
   wire regs_coef_write = regs_write && regs_hit_coef && !regs_spacing_bad;
+  wire [COEF_ALL-1:0] regs_coef_hit;
+  wire [COEF_ALL*DATA_W-1:0] regs_coef_terms;
 
   genvar set, word;
   generate
     for (set = 0; set < COEF_SETS; set = set + 1) begin : g_set
       for (word = 0; word < COEF_WORDS; word = word + 1) begin : g_word
+        localparam integer INDEX = set * COEF_WORDS + word;
+        localparam [INDEX_W-1:0] HIT_INDEX = INDEX[INDEX_W-1:0];
         localparam [DATA_W-1:0] MASK = COEF_MASK[word*DATA_W+:DATA_W];
         reg [DATA_W-1:0] regs_coef_q;
+
+        assign regs_coef_hit[INDEX] = (regs_index == HIT_INDEX);
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             regs_coef_q <= {DATA_W{1'b0}};
-          end else if (regs_coef_write && (regs_coef_set == set) && (regs_coef_word == word)) begin
+          end else if (regs_coef_write && regs_coef_hit[INDEX]) begin
             regs_coef_q <= pwdata & MASK;
           end
         end
 
-        assign regs_coef_flat[(set*COEF_WORDS+word)*DATA_W+:DATA_W] = regs_coef_q;
+        assign regs_coef_flat[INDEX*DATA_W+:DATA_W] = regs_coef_q;
+        assign regs_coef_terms[INDEX*DATA_W+:DATA_W] = regs_coef_q & {DATA_W{regs_coef_hit[INDEX]}};
       end
     end
   endgenerate
 
-  wire [DATA_W-1:0] regs_coef_rd = regs_coef_flat[{regs_coef_set, regs_coef_word}*DATA_W+:DATA_W];
+  // Read back as an AND-OR of the words, one select per word
+  reg [DATA_W-1:0] regs_coef_rd;
+  integer term;
+
+  always @(*) begin
+    regs_coef_rd = {DATA_W{1'b0}};
+    for (term = 0; term < COEF_ALL; term = term + 1) begin
+      regs_coef_rd = regs_coef_rd | regs_coef_terms[term*DATA_W+:DATA_W];
+    end
+  end
+
+  // The loop engine's set, selected by a one-hot decode of loop_coef_sel
+  reg [GA_TRK_COEF_W-1:0] regs_coef_sel_data;
+  integer sel;
+
+  always @(*) begin
+    regs_coef_sel_data = {GA_TRK_COEF_W{1'b0}};
+    for (sel = 0; sel < COEF_SETS; sel = sel + 1) begin
+      regs_coef_sel_data = regs_coef_sel_data |
+          (regs_coef_flat[sel*GA_TRK_COEF_W+:GA_TRK_COEF_W] &
+           {GA_TRK_COEF_W{loop_coef_sel == sel[GA_TRK_SET_W-1:0]}});
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Loop engine output
   // ---------------------------------------------------------------------------
-  // The port is held for an APB read from its grant to its data, so a read
+  // The port is held in the cycle that the APB read owns the RAM, so a read
   // sees the FIFO and the measurement rows as they are when it completes.
-  wire regs_hold = regs_rd_s1 || regs_rd_s2;
+  wire regs_hold = regs_rd_s2;
   wire regs_out_take = loop_out_valid && !regs_hold;
   wire regs_out_rpt = regs_out_take && (loop_out_type == GA_TRK_O_REPORT);
   wire regs_out_meas = regs_out_take && (loop_out_type == GA_TRK_O_MEAS);
   wire regs_out_set = regs_out_take && (loop_out_type == GA_TRK_O_SET_DONE);
 
+  // Pointers carry one wrap bit, so the count is their difference.
+  wire [FIFO_CNT_W-1:0] regs_fifo_count = regs_fifo_wr_q - regs_fifo_rd_q;
+  wire regs_fifo_same = (regs_fifo_wr_q[FIFO_PTR_W-2:0] == regs_fifo_rd_q[FIFO_PTR_W-2:0]);
+  wire regs_fifo_wrap = (regs_fifo_wr_q[FIFO_PTR_W-1] != regs_fifo_rd_q[FIFO_PTR_W-1]);
+  wire regs_fifo_full = regs_fifo_same && regs_fifo_wrap;
+  wire regs_fifo_empty = regs_fifo_same && !regs_fifo_wrap;
+
   wire [GA_TRK_CHAN_W-1:0] regs_rpt_chan = loop_out_data[GA_TRK_RPT_CHAN+:GA_TRK_CHAN_W];
   wire regs_rpt_change = loop_out_data[GA_TRK_RPT_CHANGE];
   wire regs_rpt_keep = regs_out_rpt && (regs_rpt_change || regs_rpt_en_pad[regs_rpt_chan]);
-  wire regs_fifo_full = (regs_fifo_count_q == FIFO_FULL);
-  wire regs_fifo_empty = (regs_fifo_count_q == {FIFO_CNT_W{1'b0}});
   wire regs_push = regs_rpt_keep && !regs_fifo_full;
   wire regs_drop = regs_rpt_keep && regs_fifo_full;
   wire regs_pop = regs_ready && !pwrite && regs_hit_rpt_hi && !regs_fifo_empty;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      regs_fifo_wr_q    <= {FIFO_PTR_W{1'b0}};
-      regs_fifo_rd_q    <= {FIFO_PTR_W{1'b0}};
-      regs_fifo_count_q <= {FIFO_CNT_W{1'b0}};
+      regs_fifo_wr_q <= {FIFO_PTR_W{1'b0}};
+      regs_fifo_rd_q <= {FIFO_PTR_W{1'b0}};
     end else begin
       if (regs_push) regs_fifo_wr_q <= regs_fifo_wr_q + 1'b1;
       if (regs_pop) regs_fifo_rd_q <= regs_fifo_rd_q + 1'b1;
-      if (regs_push && !regs_pop) regs_fifo_count_q <= regs_fifo_count_q + 1'b1;
-      else if (!regs_push && regs_pop) regs_fifo_count_q <= regs_fifo_count_q - 1'b1;
     end
   end
 
@@ -473,11 +529,15 @@ module ga_trk_regs #(
   wire regs_set_empty = regs_out_set && !regs_set_open_q;
   wire regs_seq_odd = regs_seq_q[0];
 
-  // Both steps are formed from the flops, so the late handshake only selects.
+  // One incrementer serves both steps. A step by two keeps bit 0 and
+  // carries into bit 1, and a step by one flips bit 0 and carries when it
+  // was set.
   wire regs_seq_two = (regs_set_first && regs_seq_odd) || (regs_set_empty && !regs_seq_odd);
   wire regs_seq_one = (regs_set_first || regs_out_set) && !regs_seq_two;
-  wire [SEQ_W-1:0] regs_seq_plus_one = regs_seq_q + 1'b1;
-  wire [SEQ_W-1:0] regs_seq_plus_two = {regs_seq_q[SEQ_W-1:1] + 1'b1, regs_seq_q[0]};
+  wire regs_seq_carry = regs_seq_two || (regs_seq_one && regs_seq_odd);
+  wire [SEQ_W-1:0] regs_seq_next = {
+    regs_seq_q[SEQ_W-1:1] + {{(SEQ_W - 2) {1'b0}}, regs_seq_carry}, regs_seq_odd ^ regs_seq_one
+  };
 
   wire regs_row_last = regs_out_meas && (loop_out_row == ROW_LAST);
   wire [CHANNELS-1:0] regs_written_set;
@@ -497,8 +557,7 @@ module ga_trk_regs #(
       regs_set_open_q <= 1'b0;
       regs_written_q  <= {CHANNELS{1'b0}};
     end else begin
-      if (regs_seq_two) regs_seq_q <= regs_seq_plus_two;
-      else if (regs_seq_one) regs_seq_q <= regs_seq_plus_one;
+      regs_seq_q <= regs_seq_next;
       regs_written_q <= (regs_written_clear ? {CHANNELS{1'b0}} : regs_written_q) | regs_written_set;
       if (!regs_enable_q || regs_out_set) regs_set_open_q <= 1'b0;
       else if (regs_out_meas) regs_set_open_q <= 1'b1;
@@ -508,42 +567,40 @@ module ga_trk_regs #(
   // ---------------------------------------------------------------------------
   // RAM port
   // ---------------------------------------------------------------------------
-  // Measurement row r of channel c is at 64 + 4 c + r.
+  // Measurement row r of channel c is at 64 + 4 c + r. The read row comes
+  // from paddr and the FIFO read pointer, which both stay put until the read
+  // completes.
   wire [GA_TRK_RAM_AW-1:0] regs_meas_row = GA_TRK_MEAS_BASE[GA_TRK_RAM_AW-1:0] +
                                            {regs_meas_chan, regs_meas_word[2:1]};
   wire [GA_TRK_RAM_AW-1:0] regs_out_row = GA_TRK_MEAS_BASE[GA_TRK_RAM_AW-1:0] +
                                           {loop_out_chan, loop_out_row};
-  wire [GA_TRK_RAM_AW-1:0] regs_rd_row = regs_hit_meas ? regs_meas_row : {2'b00, regs_fifo_rd_q};
+  wire [GA_TRK_RAM_AW-1:0] regs_rd_row = regs_hit_meas ? regs_meas_row :
+                                         {2'b00, regs_fifo_rd_q[FIFO_PTR_W-2:0]};
 
   wire regs_ram_write = regs_push || regs_out_meas;
 
-  assign regs_ram_en = regs_rd_s1 || regs_ram_write;
+  assign regs_ram_en = regs_rd_s2 || regs_ram_write;
   assign regs_ram_we = regs_ram_write;
-  assign regs_ram_addr  = regs_rd_s1 ? regs_rd_addr_q :
-                          regs_out_meas ? regs_out_row : {2'b00, regs_fifo_wr_q};
+  assign regs_ram_addr  = regs_rd_s2 ? regs_rd_row :
+                          regs_out_meas ? regs_out_row : {2'b00, regs_fifo_wr_q[FIFO_PTR_W-2:0]};
   assign regs_ram_wdata = loop_out_data;
 
   // ---------------------------------------------------------------------------
   // Read pipeline
   // ---------------------------------------------------------------------------
   wire regs_rd_hi = regs_hit_meas ? regs_meas_word[0] : regs_hit_rpt_hi;
+  wire [DATA_W-1:0] regs_rd_word = regs_rd_hi ? regs_ram_rdata[GA_TRK_RAM_DW-1:DATA_W] :
+                                                regs_ram_rdata[DATA_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      regs_rd_s1     <= 1'b0;
-      regs_rd_s2     <= 1'b0;
-      regs_rd_s3     <= 1'b0;
-      regs_rd_addr_q <= {GA_TRK_RAM_AW{1'b0}};
-      regs_rd_word_q <= {DATA_W{1'b0}};
+      regs_rd_s1 <= 1'b0;
+      regs_rd_s2 <= 1'b0;
+      regs_rd_s3 <= 1'b0;
     end else begin
       regs_rd_s1 <= regs_rd_start;
       regs_rd_s2 <= regs_rd_s1;
       regs_rd_s3 <= regs_rd_s2;
-      if (regs_rd_start) regs_rd_addr_q <= regs_rd_row;
-      if (regs_rd_s2) begin
-        regs_rd_word_q <= regs_rd_hi ? regs_ram_rdata[GA_TRK_RAM_DW-1:DATA_W] :
-                                       regs_ram_rdata[DATA_W-1:0];
-      end
     end
   end
 
@@ -585,8 +642,6 @@ module ga_trk_regs #(
   // ---------------------------------------------------------------------------
   // Drop count and load
   // ---------------------------------------------------------------------------
-  // A run length is compared one cycle after it is counted, so a LOAD write
-  // clears the worst case found in its own cycle.
   wire regs_drop_write = regs_write && regs_hit_drop;
   wire regs_load_write = regs_write && regs_hit_load;
 
@@ -600,24 +655,43 @@ module ga_trk_regs #(
     end
   end
 
+  // A run is compared one cycle after it is counted, so a LOAD write clears
+  // the worst case found in its own cycle. Each worst case keeps a flag for
+  // run < worst. With the flag clear the worst case follows the run, and with
+  // it set the run can only catch up by one per cycle, so an equality test
+  // stands in for a magnitude compare.
+  wire [GA_TRK_CYCLES_W-1:0] regs_block_inc = regs_block_run_q + 1'b1;
+  wire [GA_TRK_UPD_W-1:0] regs_upd_inc = regs_upd_run_q + 1'b1;
+  wire regs_block_meet = corr_busy && (regs_block_inc == regs_block_max_q);
+  wire regs_upd_meet = loop_busy && (regs_upd_inc == regs_upd_max_q);
+  wire regs_block_zero = (regs_block_run_q == {GA_TRK_CYCLES_W{1'b0}});
+  wire regs_upd_zero = (regs_upd_run_q == {GA_TRK_UPD_W{1'b0}});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_block_run_q <= {GA_TRK_CYCLES_W{1'b0}};
       regs_block_max_q <= {GA_TRK_CYCLES_W{1'b0}};
+      regs_block_lag_q <= 1'b0;
       regs_upd_run_q   <= {GA_TRK_UPD_W{1'b0}};
       regs_upd_max_q   <= {GA_TRK_UPD_W{1'b0}};
+      regs_upd_lag_q   <= 1'b0;
     end else begin
       if (!corr_busy) regs_block_run_q <= {GA_TRK_CYCLES_W{1'b0}};
-      else if (regs_block_run_q != BLOCK_MAX) regs_block_run_q <= regs_block_run_q + 1'b1;
+      else if (regs_block_run_q != BLOCK_MAX) regs_block_run_q <= regs_block_inc;
       if (!loop_busy) regs_upd_run_q <= {GA_TRK_UPD_W{1'b0}};
-      else if (regs_upd_run_q != UPD_MAX) regs_upd_run_q <= regs_upd_run_q + 1'b1;
+      else if (regs_upd_run_q != UPD_MAX) regs_upd_run_q <= regs_upd_inc;
+
+      regs_block_lag_q <= !regs_load_write &&
+                          (regs_block_lag_q ? !regs_block_meet : (!corr_busy && !regs_block_zero));
+      regs_upd_lag_q <= !regs_load_write &&
+                        (regs_upd_lag_q ? !regs_upd_meet : (!loop_busy && !regs_upd_zero));
 
       if (regs_load_write) begin
         regs_block_max_q <= {GA_TRK_CYCLES_W{1'b0}};
         regs_upd_max_q   <= {GA_TRK_UPD_W{1'b0}};
       end else begin
-        if (regs_block_run_q > regs_block_max_q) regs_block_max_q <= regs_block_run_q;
-        if (regs_upd_run_q > regs_upd_max_q) regs_upd_max_q <= regs_upd_run_q;
+        if (!regs_block_lag_q) regs_block_max_q <= regs_block_run_q;
+        if (!regs_upd_lag_q) regs_upd_max_q <= regs_upd_run_q;
       end
     end
   end
@@ -625,6 +699,8 @@ module ga_trk_regs #(
   // ---------------------------------------------------------------------------
   // Read data
   // ---------------------------------------------------------------------------
+  // Each page forms its word from its own index bits, and the pages are then
+  // merged as an AND-OR on their hits.
   wire [PAD_W-1:0] regs_written_pad = {{(PAD_W - CHANNELS) {1'b0}}, regs_written_q};
   wire regs_chan_exists = (regs_st_chan <= CHAN_LAST);
   wire [GA_TRK_STATUS_W-1:0] regs_status = regs_chan_exists ? loop_st_data :
@@ -636,12 +712,12 @@ module ga_trk_regs #(
        {MEAS_STATE_LSB{1'b0}}} : {DATA_W{1'b0}};
 
   wire [DATA_W-1:0] regs_ram_word = regs_hit_meas ?
-      (regs_written_pad[regs_meas_chan] ? regs_rd_word_q : regs_meas_blank) :
-      (regs_fifo_empty ? {DATA_W{1'b0}} : regs_rd_word_q);
+      (regs_written_pad[regs_meas_chan] ? regs_rd_word : regs_meas_blank) :
+      (regs_fifo_empty ? {DATA_W{1'b0}} : regs_rd_word);
 
   wire [DATA_W-1:0] regs_status_word = {
     {(DATA_W - STATUS_COUNT_LSB - FIFO_CNT_W) {1'b0}},
-    regs_fifo_count_q,
+    regs_fifo_count,
     5'd0,
     regs_cmd_valid_q,
     buf_halted,
@@ -661,55 +737,60 @@ module ga_trk_regs #(
     regs_stage_g2_q
   };
 
+  // Low page
   always @(*) begin
-    regs_rdata = {DATA_W{1'b0}};
-    if (regs_hit_ram) begin
-      regs_rdata = regs_ram_word;
-    end else if (regs_hit_coef) begin
-      regs_rdata = regs_coef_rd;
-    end else if (regs_hit_sts) begin
-      regs_rdata = {{(DATA_W - GA_TRK_STATUS_W) {1'b0}}, regs_status};
-    end else begin
-      case (paddr)
-        GA_TRK_R_ID: regs_rdata = GA_TRK_ID;
-        GA_TRK_R_CTRL: regs_rdata = {{(DATA_W - 1) {1'b0}}, regs_enable_q};
-        GA_TRK_R_STATUS: regs_rdata = regs_status_word;
-        GA_TRK_R_IF_WORD: regs_rdata = regs_if_word_q;
-        GA_TRK_R_TIC_LO: regs_rdata = regs_tic_lo_q;
-        GA_TRK_R_TIC_HI: regs_rdata = {{(DATA_W - HI_W) {1'b0}}, regs_tic_hi_q};
-        GA_TRK_R_TIC_PERIOD: regs_rdata = regs_tic_period_q;
-        GA_TRK_R_SEQ: regs_rdata = regs_seq_q;
-        GA_TRK_R_IRQ_STATUS: regs_rdata = {{(DATA_W - GA_TRK_IRQ_W) {1'b0}}, regs_irq_status_q};
-        GA_TRK_R_IRQ_ENABLE: regs_rdata = {{(DATA_W - GA_TRK_IRQ_W) {1'b0}}, regs_irq_enable_q};
-        GA_TRK_R_CMD_ERR:
-        regs_rdata = {
-          {(DATA_W - ERR_CHAN_LSB - GA_TRK_CHAN_W) {1'b0}},
-          regs_err_chan_q,
-          {(ERR_CHAN_LSB - ERR_W) {1'b0}},
-          regs_err_q
-        };
-        GA_TRK_R_DROP_COUNT: regs_rdata = {{(DATA_W - DROP_W) {1'b0}}, regs_drop_q};
-        GA_TRK_R_RPT_EN_LO: regs_rdata = regs_rpt_en_pad[DATA_W-1:0];
-        GA_TRK_R_RPT_EN_HI:
-        regs_rdata = {{(PAD_W - FULL_W) {1'b0}}, regs_rpt_en_pad[FULL_W-1:DATA_W]};
-        GA_TRK_R_WRITTEN_LO: regs_rdata = regs_written_pad[DATA_W-1:0];
-        GA_TRK_R_WRITTEN_HI:
-        regs_rdata = {{(PAD_W - FULL_W) {1'b0}}, regs_written_pad[FULL_W-1:DATA_W]};
-        GA_TRK_R_LOAD:
-        regs_rdata = {
-          {(DATA_W - LOAD_UPD_LSB - GA_TRK_UPD_W) {1'b0}}, regs_upd_max_q, regs_block_max_q
-        };
-        GA_TRK_R_CMD_SMP_LO: regs_rdata = regs_stage_sample_q[DATA_W-1:0];
-        GA_TRK_R_CMD_SMP_HI:
-        regs_rdata = {{(DATA_W - HI_W) {1'b0}}, regs_stage_sample_q[GA_TRK_COUNT_W-1:DATA_W]};
-        GA_TRK_R_CMD_CARR: regs_rdata = regs_stage_carr_q;
-        GA_TRK_R_CMD_CODE: regs_rdata = regs_stage_code_q;
-        GA_TRK_R_CMD_FRAC: regs_rdata = regs_stage_frac_q;
-        GA_TRK_R_CMD_PARAM: regs_rdata = regs_param_word;
-        default: regs_rdata = {DATA_W{1'b0}};
-      endcase
-    end
+    case (regs_index)
+      I_ID: regs_low_rd = GA_TRK_ID;
+      I_CTRL: regs_low_rd = {{(DATA_W - 1) {1'b0}}, regs_enable_q};
+      I_STATUS: regs_low_rd = regs_status_word;
+      I_IF_WORD: regs_low_rd = regs_if_word_q;
+      I_TIC_LO: regs_low_rd = regs_tic_lo_q;
+      I_TIC_HI: regs_low_rd = {{(DATA_W - HI_W) {1'b0}}, regs_tic_hi_q};
+      I_TIC_PERIOD: regs_low_rd = regs_tic_period_q;
+      I_SEQ: regs_low_rd = regs_seq_q;
+      I_IRQ_STATUS: regs_low_rd = {{(DATA_W - GA_TRK_IRQ_W) {1'b0}}, regs_irq_status_q};
+      I_IRQ_ENABLE: regs_low_rd = {{(DATA_W - GA_TRK_IRQ_W) {1'b0}}, regs_irq_enable_q};
+      I_CMD_ERR:
+      regs_low_rd = {
+        {(DATA_W - ERR_CHAN_LSB - GA_TRK_CHAN_W) {1'b0}},
+        regs_err_chan_q,
+        {(ERR_CHAN_LSB - ERR_W) {1'b0}},
+        regs_err_q
+      };
+      I_DROP_COUNT: regs_low_rd = {{(DATA_W - DROP_W) {1'b0}}, regs_drop_q};
+      I_RPT_LO, I_RPT_HI: regs_low_rd = regs_ram_word;
+      I_RPT_EN_LO: regs_low_rd = regs_rpt_en_pad[DATA_W-1:0];
+      I_RPT_EN_HI: regs_low_rd = regs_rpt_en_pad[PAD_W-1:DATA_W];
+      I_WRITTEN_LO: regs_low_rd = regs_written_pad[DATA_W-1:0];
+      I_WRITTEN_HI: regs_low_rd = regs_written_pad[PAD_W-1:DATA_W];
+      I_LOAD:
+      regs_low_rd = {
+        {(DATA_W - LOAD_UPD_LSB - GA_TRK_UPD_W) {1'b0}}, regs_upd_max_q, regs_block_max_q
+      };
+      default: regs_low_rd = {DATA_W{1'b0}};
+    endcase
   end
+
+  // Command page
+  always @(*) begin
+    case (regs_cmd_index)
+      I_SMP_LO: regs_cmd_rd = regs_stage_sample_q[DATA_W-1:0];
+      I_SMP_HI:
+      regs_cmd_rd = {{(DATA_W - HI_W) {1'b0}}, regs_stage_sample_q[GA_TRK_COUNT_W-1:DATA_W]};
+      I_CARR: regs_cmd_rd = regs_stage_carr_q;
+      I_CODE: regs_cmd_rd = regs_stage_code_q;
+      I_FRAC: regs_cmd_rd = regs_stage_frac_q;
+      I_PARAM: regs_cmd_rd = regs_param_word;
+      default: regs_cmd_rd = {DATA_W{1'b0}};
+    endcase
+  end
+
+  wire [DATA_W-1:0] regs_rdata = ({DATA_W{regs_page_low}} & regs_low_rd) |
+                                 ({DATA_W{regs_page_cmd}} & regs_cmd_rd) |
+                                 ({DATA_W{regs_hit_coef}} & regs_coef_rd) |
+                                 ({DATA_W{regs_hit_sts}} &
+                                  {{(DATA_W - GA_TRK_STATUS_W) {1'b0}}, regs_status}) |
+                                 ({DATA_W{regs_hit_meas}} & regs_ram_word);
 
   // ---------------------------------------------------------------------------
   // Outputs
@@ -738,7 +819,7 @@ module ga_trk_regs #(
   assign regs_cmd_pull   = regs_cmd_pull_q;
   assign regs_cmd_track  = regs_cmd_track_q;
 
-  assign regs_coef_data  = regs_coef_flat[loop_coef_sel*GA_TRK_COEF_W+:GA_TRK_COEF_W];
+  assign regs_coef_data  = regs_coef_sel_data;
   assign regs_out_ready  = !regs_hold;
   assign regs_st_chan    = paddr[12] ? regs_meas_chan : regs_sts_chan;
 

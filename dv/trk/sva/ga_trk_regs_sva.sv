@@ -53,7 +53,7 @@ module ga_trk_regs_sva #(
     input logic                regs_push,
     input logic                regs_drop,
     input logic                regs_pop,
-    input logic [         6:0] regs_fifo_count_q,
+    input logic [         6:0] regs_fifo_count,
     input logic [        31:0] regs_seq_q,
     input logic                regs_set_open_q,
     input logic [CHANNELS-1:0] regs_written_q,
@@ -360,7 +360,7 @@ module ga_trk_regs_sva #(
   a_status_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       sva_rd && paddr == R_STATUS |-> prdata == {
-        17'd0, regs_fifo_count_q, 5'd0, regs_cmd_valid, buf_halted, regs_enable
+        17'd0, regs_fifo_count, 5'd0, regs_cmd_valid, buf_halted, regs_enable
       });
 
   // ---------------------------------------------------------------------------
@@ -419,17 +419,17 @@ module ga_trk_regs_sva #(
   end
 
   a_fifo_count :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(regs_fifo_count_q) == sva_count);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(regs_fifo_count) == sva_count);
 
   a_fifo_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(regs_fifo_count_q) <= FIFO_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(regs_fifo_count) <= FIFO_DEPTH);
 
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_push |-> int'(regs_fifo_count_q) < FIFO_DEPTH);
+      regs_push |-> int'(regs_fifo_count) < FIFO_DEPTH);
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_pop |-> regs_fifo_count_q != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) regs_pop |-> regs_fifo_count != 0);
 
   a_push_match :
   assert property (@(posedge clk) disable iff (!rst_n) regs_push == sva_push);
@@ -521,8 +521,10 @@ module ga_trk_regs_sva #(
       sva_out_stall_last |-> loop_out_valid && sva_out_fields == sva_out_last);
 
   a_out_hold_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (regs_rd_s1 || regs_rd_s2) |-> !regs_out_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) regs_rd_s2 |-> !regs_out_ready);
+
+  a_out_ready_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !regs_rd_s2 |-> regs_out_ready);
 
   // ---------------------------------------------------------------------------
   // Sequence lock and written vector
@@ -677,6 +679,30 @@ module ga_trk_regs_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sva_upd_end_last |-> regs_upd_max_q >= sva_upd_len_last);
 
+  // Worst cases from the busy inputs alone, compared one cycle after they
+  // are counted as the datasheet's LOAD write rule requires
+  logic [15:0] sva_block_worst;
+  logic [ 7:0] sva_upd_worst;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_block_worst <= '0;
+      sva_upd_worst   <= '0;
+    end else if (sva_load_wr) begin
+      sva_block_worst <= '0;
+      sva_upd_worst   <= '0;
+    end else begin
+      if (sva_block_len > sva_block_worst) sva_block_worst <= sva_block_len;
+      if (sva_upd_len > sva_upd_worst) sva_upd_worst <= sva_upd_len;
+    end
+  end
+
+  a_load_block_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_block_max_q == sva_block_worst);
+
+  a_load_update_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_upd_max_q == sva_upd_worst);
+
   a_load_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       sva_rd && paddr == R_LOAD |-> prdata == {8'd0, regs_upd_max_q, regs_block_max_q});
@@ -684,7 +710,7 @@ module ga_trk_regs_sva #(
   // ---------------------------------------------------------------------------
   // RAM port
   // ---------------------------------------------------------------------------
-  wire sva_port_users_ok = $onehot0({regs_rd_s1, regs_push, sva_out_meas});
+  wire sva_port_users_ok = $onehot0({regs_rd_s2, regs_push, sva_out_meas});
 
   a_port_one_user :
   assert property (@(posedge clk) disable iff (!rst_n) sva_port_users_ok);
@@ -694,7 +720,20 @@ module ga_trk_regs_sva #(
       regs_ram_we == (regs_push || sva_out_meas) && (!regs_ram_we || regs_ram_en));
 
   a_port_read :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_ram_en && !regs_ram_we |-> regs_rd_s1);
+  assert property (@(posedge clk) disable iff (!rst_n) regs_ram_en && !regs_ram_we |-> regs_rd_s2);
+
+  // The read pipeline owns the port in its second cycle after the start,
+  // with the row of the FIFO head or of the measurement word.
+  a_read_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_rd_s1 |=> regs_rd_s2);
+
+  a_read_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_rd_s2 |-> int'(regs_ram_addr) == (sva_meas_a ?
+          64 + 4 * int'(sva_meas_chan) + int'(sva_meas_word[2:1]) : int'(sva_fifo_rd)));
+
+  a_port_read_made :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_rd_s2 |-> regs_ram_en && !regs_ram_we);
 
   a_report_row :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -757,7 +796,7 @@ bind ga_trk_regs ga_trk_regs_sva #(
     .regs_push        (regs_push),
     .regs_drop        (regs_drop),
     .regs_pop         (regs_pop),
-    .regs_fifo_count_q(regs_fifo_count_q),
+    .regs_fifo_count  (regs_fifo_count),
     .regs_seq_q       (regs_seq_q),
     .regs_set_open_q  (regs_set_open_q),
     .regs_written_q   (regs_written_q),
