@@ -49,83 +49,69 @@ module ga_trk_loop_cordic (
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Pre-rotation into the right half plane
-  // ---------------------------------------------------------------------------
-  wire signed [XY_W-1:0] start_ip = {{(XY_W - 24) {cordic_ip[23]}}, cordic_ip};
-  wire signed [XY_W-1:0] start_qp = {{(XY_W - 24) {cordic_qp[23]}}, cordic_qp};
-
-  reg signed  [XY_W-1:0] start_x;
-  reg signed  [XY_W-1:0] start_y;
-  reg         [ Z_W-1:0] start_z;
-
-  always @(*) begin
-    if (cordic_ip[23] && !cordic_qp[23]) begin
-      start_x = start_qp;
-      start_y = -start_ip;
-      start_z = QUARTER;
-    end else if (cordic_ip[23]) begin
-      start_x = -start_qp;
-      start_y = start_ip;
-      start_z = -QUARTER;
-    end else begin
-      start_x = start_ip;
-      start_y = start_qp;
-      start_z = {Z_W{1'b0}};
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Iterations
   // ---------------------------------------------------------------------------
+  // The turn into the right half plane for a negative IP is one extra step
+  // on the same adders, with x and y cleared on the left, no shift and a
+  // quarter cycle for the angle.
   reg signed  [  XY_W-1:0] cordic_x_q;
   reg signed  [  XY_W-1:0] cordic_y_q;
   reg         [   Z_W-1:0] cordic_z_q;
   reg         [ITER_W-1:0] cordic_iter_q;
+  reg                      cordic_turn_q;
   reg                      cordic_busy_q;
   reg                      cordic_done_q;
 
   wire signed [  XY_W-1:0] x_shift = cordic_x_q >>> cordic_iter_q;
   wire signed [  XY_W-1:0] y_shift = cordic_y_q >>> cordic_iter_q;
+  wire signed [  XY_W-1:0] x_left = cordic_turn_q ? {XY_W{1'b0}} : cordic_x_q;
+  wire signed [  XY_W-1:0] y_left = cordic_turn_q ? {XY_W{1'b0}} : cordic_y_q;
+  wire        [   Z_W-1:0] z_step = cordic_turn_q ? QUARTER : angle(cordic_iter_q);
   wire                     y_neg = cordic_y_q[XY_W-1];
-  wire                     last_iter = (cordic_iter_q == LAST_ITER);
+  wire                     last_iter = (cordic_iter_q == LAST_ITER) && !cordic_turn_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cordic_busy_q <= 1'b0;
       cordic_done_q <= 1'b0;
+      cordic_turn_q <= 1'b0;
       cordic_iter_q <= {ITER_W{1'b0}};
     end else if (cordic_clear) begin
       cordic_busy_q <= 1'b0;
       cordic_done_q <= 1'b0;
+      cordic_turn_q <= 1'b0;
       cordic_iter_q <= {ITER_W{1'b0}};
     end else if (cordic_start) begin
       cordic_busy_q <= 1'b1;
       cordic_done_q <= 1'b0;
+      cordic_turn_q <= cordic_ip[23];
       cordic_iter_q <= {ITER_W{1'b0}};
     end else if (cordic_busy_q) begin
       cordic_busy_q <= !last_iter;
       cordic_done_q <= last_iter;
-      cordic_iter_q <= cordic_iter_q + 1'b1;
+      cordic_turn_q <= 1'b0;
+      if (!cordic_turn_q) cordic_iter_q <= cordic_iter_q + 1'b1;
     end else begin
       cordic_done_q <= 1'b0;
     end
   end
 
+  // One adder per coordinate, with the operand inverted for a subtraction and
+  // the carry in on an extra low bit
+  wire [XY_W:0] x_sum = {x_left, 1'b1} + {({XY_W{y_neg}} ^ y_shift), y_neg};
+  wire [XY_W:0] y_sum = {y_left, 1'b1} + {({XY_W{~y_neg}} ^ x_shift), ~y_neg};
+  wire [ Z_W:0] z_sum = {cordic_z_q, 1'b1} + {({Z_W{y_neg}} ^ z_step), y_neg};
+  wire          sum_unused = ^{x_sum[0], y_sum[0], z_sum[0]};
+
   always @(posedge clk) begin
     if (cordic_start) begin
-      cordic_x_q <= start_x;
-      cordic_y_q <= start_y;
-      cordic_z_q <= start_z;
+      cordic_x_q <= {{(XY_W - 24) {cordic_ip[23]}}, cordic_ip};
+      cordic_y_q <= {{(XY_W - 24) {cordic_qp[23]}}, cordic_qp};
+      cordic_z_q <= {Z_W{1'b0}};
     end else if (cordic_busy_q) begin
-      if (y_neg) begin
-        cordic_x_q <= cordic_x_q - y_shift;
-        cordic_y_q <= cordic_y_q + x_shift;
-        cordic_z_q <= cordic_z_q - angle(cordic_iter_q);
-      end else begin
-        cordic_x_q <= cordic_x_q + y_shift;
-        cordic_y_q <= cordic_y_q - x_shift;
-        cordic_z_q <= cordic_z_q + angle(cordic_iter_q);
-      end
+      cordic_x_q <= x_sum[XY_W:1];
+      cordic_y_q <= y_sum[XY_W:1];
+      cordic_z_q <= z_sum[Z_W:1];
     end
   end
 

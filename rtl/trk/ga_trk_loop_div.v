@@ -27,24 +27,23 @@ module ga_trk_loop_div (
   // Operands
   // ---------------------------------------------------------------------------
   // The numerator is the signed early-late difference and never exceeds the
-  // sum in magnitude, so the quotient of |n| x 2^15 / s fits in 16 bits.
+  // sum in magnitude, so the quotient of |n| x 2^15 / s fits in 16 bits. Both
+  // operands must hold from div_start until the quotient has been used, which
+  // saves a copy of them here.
   wire [ NUM_W-1:0] num_abs = div_num[NUM_W-1] ? (~div_num + 1'b1) : div_num;
 
   reg  [ REM_W-1:0] div_rem_q;
-  reg  [ NUM_W-1:0] div_den_q;
-  reg  [QUOT_W-2:0] div_part_q;
-  reg               div_neg_q;
+  reg  [QUOT_W-1:0] div_part_q;
   reg  [STEP_W-1:0] div_step_q;
   reg               div_busy_q;
   reg               div_done_q;
-  reg  [QUOT_W-1:0] div_quot_q;
 
   // ---------------------------------------------------------------------------
   // Restoring steps
   // ---------------------------------------------------------------------------
-  wire              step_bit = (div_rem_q >= {1'b0, div_den_q});
-  wire [ REM_W-1:0] step_rem = step_bit ? (div_rem_q - {1'b0, div_den_q}) : div_rem_q;
-  wire [QUOT_W-1:0] step_part = {div_part_q, step_bit};
+  wire [   REM_W:0] step_diff = {1'b0, div_rem_q} - {2'b00, div_den};
+  wire              step_bit = ~step_diff[REM_W];
+  wire [ REM_W-1:0] step_rem = step_bit ? step_diff[REM_W-1:0] : div_rem_q;
   // The remainder after a subtraction is below the divisor, so its top bit
   // is always clear and the shift drops it.
   wire              rem_unused = step_rem[REM_W-1];
@@ -53,9 +52,9 @@ module ga_trk_loop_div (
   // ---------------------------------------------------------------------------
   // Sign and clamp
   // ---------------------------------------------------------------------------
-  wire [QUOT_W-1:0] quot_mag = step_part[QUOT_W-1] ? QUOT_MAX : step_part;
-  wire [QUOT_W-1:0] quot_signed = div_neg_q ? (~quot_mag + 1'b1) : quot_mag;
-  wire              den_zero = (div_den_q == {NUM_W{1'b0}});
+  wire [QUOT_W-1:0] quot_mag = div_part_q[QUOT_W-1] ? QUOT_MAX : div_part_q;
+  wire [QUOT_W-1:0] quot_signed = div_num[NUM_W-1] ? (~quot_mag + 1'b1) : quot_mag;
+  wire              den_zero = (div_den == {NUM_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -81,20 +80,14 @@ module ga_trk_loop_div (
 
   always @(posedge clk) begin
     if (div_start) begin
-      div_rem_q  <= {1'b0, num_abs};
-      div_den_q  <= div_den;
-      div_neg_q  <= div_num[NUM_W-1];
-      div_part_q <= {(QUOT_W - 1) {1'b0}};
+      div_rem_q <= {1'b0, num_abs};
     end else if (div_busy_q) begin
       div_rem_q  <= {step_rem[REM_W-2:0], 1'b0};
-      div_part_q <= step_part[QUOT_W-2:0];
-      if (last_step) begin
-        div_quot_q <= den_zero ? {QUOT_W{1'b0}} : quot_signed;
-      end
+      div_part_q <= {div_part_q[QUOT_W-2:0], step_bit};
     end
   end
 
-  assign div_quot = div_quot_q;
+  assign div_quot = den_zero ? {QUOT_W{1'b0}} : quot_signed;
   assign div_done = div_done_q;
 
 endmodule

@@ -53,7 +53,8 @@ module ga_trk_loop_sva #(
 
   localparam int BUSY_MAX = 128;
   localparam int CMD_MAX = 200;
-  localparam int QUEUE_DEPTH = 4;
+  localparam int QUEUE_DEPTH = 1;
+  localparam logic [2:0] Q_INT = 3'd0;
   localparam logic [2:0] Q_LATE = 3'd3;
   localparam logic [1:0] O_REPORT = 2'd0;
   localparam logic [1:0] O_SET_DONE = 2'd2;
@@ -79,11 +80,14 @@ module ga_trk_loop_sva #(
   // ---------------------------------------------------------------------------
   // Entries that write control rows are counted per channel from push to pop.
   // A command is pending from the cycle after it is taken until the engine
-  // is idle again, so a refused command is never pending.
+  // is idle again, so a refused command is never pending. An INT that leaves
+  // the queue while the engine is busy with it stays pending the same way.
   logic        [2:0] sva_pend_cnt                                                   [CHANNELS];
   logic        [2:0] sva_queue_cnt;
   logic              sva_cmd_pend;
   logic        [5:0] sva_cmd_chan;
+  logic              sva_int_pend;
+  logic        [5:0] sva_int_chan;
   int unsigned       sva_busy_run;
   int unsigned       sva_cmd_wait;
 
@@ -98,6 +102,8 @@ module ga_trk_loop_sva #(
       sva_queue_cnt <= '0;
       sva_cmd_pend  <= 1'b0;
       sva_cmd_chan  <= '0;
+      sva_int_pend  <= 1'b0;
+      sva_int_chan  <= '0;
       sva_busy_run  <= 0;
       sva_cmd_wait  <= 0;
     end else begin
@@ -121,6 +127,15 @@ module ga_trk_loop_sva #(
         sva_cmd_pend <= 1'b0;
       end
 
+      if (!regs_enable) begin
+        sva_int_pend <= 1'b0;
+      end else if (q_pop && head_type == Q_INT && !eng_idle) begin
+        sva_int_pend <= 1'b1;
+        sva_int_chan <= head_chan;
+      end else if (eng_idle) begin
+        sva_int_pend <= 1'b0;
+      end
+
       sva_busy_run <= loop_busy ? sva_busy_run + 1 : 0;
       sva_cmd_wait <= (regs_cmd_valid && !loop_cmd_ready) ? sva_cmd_wait + 1 : 0;
     end
@@ -129,9 +144,13 @@ module ga_trk_loop_sva #(
   wire [5:0] sva_corr_chan = corr_ctl_addr[7:2];
   wire [5:0] sva_wr_chan = loop_ctl_ram_addr[7:2];
   wire sva_corr_pend = (int'(sva_corr_chan) < CHANNELS) &&
-      ((sva_pend_cnt[sva_corr_chan] != '0) || (sva_cmd_pend && !eng_idle && sva_cmd_chan == sva_corr_chan));
+      ((sva_pend_cnt[sva_corr_chan] != '0) ||
+       (sva_cmd_pend && !eng_idle && sva_cmd_chan == sva_corr_chan) ||
+       (sva_int_pend && !eng_idle && sva_int_chan == sva_corr_chan));
   wire sva_wr_pend = (int'(sva_wr_chan) < CHANNELS) &&
-      ((sva_pend_cnt[sva_wr_chan] != '0) || (sva_cmd_pend && !eng_idle && sva_cmd_chan == sva_wr_chan));
+      ((sva_pend_cnt[sva_wr_chan] != '0) ||
+       (sva_cmd_pend && !eng_idle && sva_cmd_chan == sva_wr_chan) ||
+       (sva_int_pend && !eng_idle && sva_int_chan == sva_wr_chan));
 
   // ---------------------------------------------------------------------------
   // Interlock and control RAM port
