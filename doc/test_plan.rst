@@ -675,3 +675,77 @@ The items below are outside the measurement or thinly covered.
   top_reset_midjob apply one, which the tests check but no point counts.
 * Line and branch coverage say that code ran, not that its result was
   checked. The result check rests on the scoreboard and the assertions.
+
+8 Tracking bank
+===============
+
+8.1 Environment
+---------------
+
+ga_trk has its own top-level testbench (``dv/trk/tb/tb_ga_trk.sv``, with
+``tb_trk_env.svh`` and ``tb_trk_tests.svh``) and its own transaction-level
+reference model (``dv/trk/model``). The testbench drives the sample port
+from the model's signal generator at one sample in four cycles and the
+APB3 port from a requester with random idle cycles, and it hands every
+APB write and every sample to the model over DPI in cycle order. Every
+report popped through RPT_LO and RPT_HI, every measurement set read
+through the window and SEQ, and every write of control row 0 (the NCO
+word pairs, seen by a monitor on the control RAM's write port) is compared
+with the model's, and so are CHAN_STATUS and CMD_ERR at checkpoints and
+``pslverr`` of every write. Reports dropped by a full FIFO are accounted
+against DROP_COUNT. A cycle watchdog ends every test.
+
+The checkers below run in every tracking bank test.
+
+=======================  ======================================================
+checker                  contents
+=======================  ======================================================
+tb_trk_port_sva          APB3 completer rules, ``pready`` low in reset,
+                         ``pslverr`` only with ``pready``, ``irq`` known
+ga_trk_buf_sva           packing, handover only while the correlator is idle,
+                         overrun instead of a write into the half being read
+ga_trk_corr_sva          queue handshake, reads only while busy, one SNAP per
+                         channel and block, entry order, accumulator range
+ga_trk_loop_sva          no control read of a channel with pending work (the
+                         update rule), one writer per RAM port, update and
+                         command time bounds, output handshake, live vector
+ga_trk_regs_sva          APB and ``pslverr`` rules, FIFO bounds, no report lost
+                         except counted drops, SEQ parity, one RAM writer
+=======================  ======================================================
+
+8.2 Tests
+---------
+
+The tracking bank tests are listed below.
+
+====================  ========================================================
+test                  checks
+====================  ========================================================
+trk_model             model self-checks: Gold codes, CORDIC, divider, NCO
+                      stepping, lane positions and epoch count, commands,
+                      snapshots, loop arithmetic against a second coding of
+                      the formulas, a noiseless run reaching TRACK
+trk_numpy             double-precision correlator sums of 13 integrations
+                      against NumPy on the same samples
+trk_cordic_2lsb       CORDIC angle within 2 LSB of atan2 (expected to fail,
+                      known issue)
+trk_single            one channel at 45 dB-Hz with handover errors from
+                      START through PULL_IN to TRACK with the example sets,
+                      periodic TIC, every report, word pair and set
+trk_multi             48 channels with different PRNs, Dopplers and code
+                      phases with a TIC, then all 48 first integrations and a
+                      TIC in one block, LOAD.BLOCK and LOAD.UPDATE
+trk_edges             epochs in lane 0 and lane 15, START in the first and
+                      last lane of a block, TIC on an epoch sample, CONFIG
+                      of the length, bit phase and sets, STOP and restart
+trk_regs              reset values, random register traffic with read-only,
+                      W1C and unmapped addresses, COEF and TIC_PERIOD range
+                      checks, CMD field checks and refusals, the report FIFO
+                      left to fill with drops counted
+====================  ========================================================
+
+Every command of these tests is issued at least 4,096 samples ahead of
+its sample count, so the model and the bank must agree exactly. Commands
+in the window where either outcome is allowed, overrun, reset in
+mid-traffic and the performance runs are not yet tested (section 7 of
+this plan and the README's known issues).
