@@ -51,25 +51,28 @@ This is release 1.0. Every feature of the block is built, its per-landing checks
 | doc/design_review.rst | review findings and the tests that cover them |
 | doc/test_plan.rst | tests, cover points and what they check |
 | sw/include/ga_acq_regs.h | register header for software |
+| doc/trk_interface.rst | tracking bank ports, registers, commands, reports, measurements, errors, meeting rules |
+| doc/trk_design.rst | tracking bank number formats, algorithms, schedule, unit interfaces, example coefficient sets |
+| sw/include/ga_trk_regs.h | tracking bank register header for software |
 
 ## Use
 
 | command | what it does |
 |---|---|
 | `make ci` | the per-landing checks: lint, elab, test, coverage, formal and mutants |
-| `make lint` | Verilator -Wall and slang on the shipped RTL, waivers in rtl/lint_waivers.vlt, and Verible formatting with the options of rtl/verible_format.flags |
-| `make elab` | Yosys reads the whole design and rejects latches, loops, undriven and multiply driven nets |
+| `make lint` | Verilator -Wall and slang on the shipped RTL of both blocks, waivers in rtl/lint_waivers.vlt, and Verible formatting with the options of rtl/verible_format.flags |
+| `make elab` | Yosys reads each block whole and rejects latches, loops, undriven and multiply driven nets |
 | `make test` | every registered model, unit and top-level test on fixed seeds, assertions on, random initial state |
 | `make test-long` | long runs outside CI (the four-instance cold-start sweep) |
 | `make accept-agree` | 200 trials at 45 dB-Hz against the double-precision search, in 8 processes |
 | `make accept-loss` | 2,560 captures at 30 dB-Hz through both whole chains, in 8 processes |
 | `make accept-sweep` | model-level disagreement of coarser replay tables and code spectra |
-| `make coverage` | line and branch coverage of the RTL over the top-level tests, and the cover points |
-| `make formal` | SymbiYosys proofs: FFT bank exclusivity at reduced transform sizes, and job order, counts and abort bound of the registers and sequencer at reduced queue and FIFO depths |
-| `make mutants` | the rows of dv/mutants/mutants.tsv, deliberate test bugs each planted in a copy of the RTL, run against their tests or proved equivalent (eqy, or a SymbiYosys miter) |
-| `make synth` | OpenROAD flow synthesis on IHP SG13G2, cells per unit and slow-corner timing of the netlist |
-| `make pnr` | OpenROAD flow layout of the whole block on IHP SG13G2 (it is under 40,000 cells, so it is not split), then syn/check_pnr on the final reports: routing, router DRC, and setup and hold slack at the slow and fast corners, with the count of hold repair cells |
-| `make gl` | gate-level tests of the synthesized netlist in Icarus with the PDK's cell and SRAM models: reset from X, and the single-bin job against the model (synthesizes first if needed) |
+| `make coverage` | line and branch coverage of the acquisition engine's RTL over its top-level tests, and the cover points |
+| `make formal` | SymbiYosys proofs of the acquisition engine: FFT bank exclusivity at reduced transform sizes, and job order, counts and abort bound of the registers and sequencer at reduced queue and FIFO depths |
+| `make mutants` | the rows of dv/mutants/mutants.tsv (`make mutants-acq`) and dv/mutants/mutants_trk.tsv (`make mutants-trk`), deliberate test bugs each planted in a copy of the RTL, run against their tests or proved equivalent (eqy, or a SymbiYosys miter) |
+| `make synth` | OpenROAD flow synthesis on IHP SG13G2 of both blocks (`make synth-acq`, `make synth-trk`), cells per unit and slow-corner timing of each netlist |
+| `make pnr` | OpenROAD flow layout of the whole acquisition engine on IHP SG13G2 (it is under 40,000 cells, so it is not split), then syn/check_pnr on the final reports: routing, router DRC, and setup and hold slack at the slow and fast corners, with the count of hold repair cells |
+| `make gl` | gate-level tests of the acquisition engine's synthesized netlist in Icarus with the PDK's cell and SRAM models: reset from X, and the single-bin job against the model (synthesizes first if needed) |
 
 The test command of this repository is `make ci`, run by `.ci/run`. It needs Verilator 5, Yosys with read_slang, SymbiYosys with eqy, yices and bitwuzla, slang, Verible, gcc and python3 with NumPy. `make synth`, `make pnr` and `make gl` also need the OpenROAD flow scripts (FLOW_HOME), the IHP SG13G2 PDK (PDK_ROOT) and Icarus Verilog 13.
 
@@ -82,8 +85,8 @@ Each figure below was measured by the make target named with it. The requirement
 | cycles per (PRN, bin, ms) cell, 8 jobs of 41 bins at 1 ms, capture included | 23,337 | at most 24,576 | `make test-top_sweep4_ci` (one instance), `make test-long` (four instances, same figure) |
 | correlation program, start to done | 22,803 cycles | | `make test-fft_cycles` |
 | code program, start to done | 12,435 cycles | | `make test-fft_cycles` |
-| standard cells per instance, SRAM macros excluded | 29,355 | under 30,000 | `make synth` |
-| worst slow-corner setup slack at 65.472 MHz, netlist before placement | +4.20 ns | no negative slack | `make synth` |
+| standard cells per instance, SRAM macros excluded | 29,355 | under 30,000 | `make synth-acq` |
+| worst slow-corner setup slack at 65.472 MHz, netlist before placement | +4.20 ns | no negative slack | `make synth-acq` |
 | layout: die and core area per instance | 2.271 mm2 (2,390 x 950 um) and 2.132 mm2 | | `make pnr` |
 | layout: utilization, cells and macros over core | 70.1% | | `make pnr` |
 | layout: standard cells after layout, macros, fill and decap apart | 37,075 | | `make pnr` |
@@ -104,7 +107,7 @@ Each figure below was measured by the make target named with it. The requirement
 | synthesized netlist of 29,355 cells, the job of top_single_bin at seed 101 | every result register equal to the model | the netlist passes one top-level test | `make test-gl_single_bin` |
 | synthesized netlist started from X | pready and irq low in reset, pready, pslverr and irq known in every cycle after the release, first read known, an access in the first cycle out of reset | every control output known after reset | `make test-gl_reset_x` |
 
-The cells per unit from `make synth` are: transform engine 13,093, capture 3,762, accumulator 3,667, peak search 3,116, registers 2,243, front end 2,099, sequencer 952, code unit 420, reset synchronizer 3.
+The cells per unit from `make synth-acq` are: transform engine 13,093, capture 3,762, accumulator 3,667, peak search 3,116, registers 2,243, front end 2,099, sequencer 952, code unit 420, reset synchronizer 3.
 
 ## Layout
 
@@ -119,7 +122,7 @@ Each line names an open item and its reason.
 - The RTL check of the noiseless correlation peak against the direct time-domain sum uses a bound carried over from the transform error bound by argument, not by proof, and about 100 times the error seen.
 - The layout run of the release stopped once at detailed placement on an error in syn/macro_inputs.tcl, which read a flow variable that is not kept at that step. It was resumed at detailed placement with the corrected script, and the earlier steps do not depend on it, so its figures are those of one `make pnr` of the release RTL. The flow's KLayout DRC and LVS were not run.
 - After the flow's antenna repair loop the router still reports one net with an antenna violation. `make pnr` does not judge antennas, and no repair beyond the flow's own was tried.
-- The layout holds 37,075 standard cells against 29,355 at synthesis, of which 3,689 are hold repair cells and most of the rest are buffers and tie cells. The limit of 30,000 is judged on the synthesized netlist (`make synth`).
+- The layout holds 37,075 standard cells against 29,355 at synthesis, of which 3,689 are hold repair cells and most of the rest are buffers and tie cells. The limit of 30,000 is judged on the synthesized netlist (`make synth-acq`).
 - The APB read path from paddr to prdata has the least setup slack after layout (+1.410 ns at the slow corner). Registering prdata would add a wait state that the interface does not allow on most reads.
 - The cells that syn/macro_inputs.tcl moves must drive one SRAM pin and nothing else. The enable flops of the capture RAM also drive the read and write enable gates of the wrapper, so they stay where placement puts them, and so does a flop behind a buffer that placement inserted (the capture RAM address). Their nets are the long ones left at the macro.
 - The four-instance cold-start sweep takes about 90 s and runs only in `make test-long`. CI runs the same eight jobs on one instance.
