@@ -65,10 +65,11 @@ module ga_trk_corr #(
   localparam [GA_TRK_COUNT_W:0] BLOCK_SMP = {{(GA_TRK_COUNT_W - 30) {1'b0}}, BLOCK_SMP_I[30:0]};
   localparam [GA_TRK_RAM_AW-1:0] HALF_WORDS = 8'd128;
   localparam [2:0] LAST_ROW = 3'd4;
+  localparam [2:0] FRONT_ROW = 3'd2;
+  localparam integer PF_ROWS = 3;
 
   localparam [CHIP_W-1:0] CHIP_LAST = 11'd1022;
   localparam [CHIP_W-1:0] CHIP_LEN = 11'd1023;
-  localparam [CHIP_W-1:0] CHIP_BEFORE = 11'd1021;
   localparam [4:0] MS20_LAST = 5'd19;
   localparam [17:0] OFS_CHIP = 18'h10000;
 
@@ -120,6 +121,7 @@ module ga_trk_corr #(
   localparam [2:0] TL_CMD = 3'd3;
   localparam [2:0] TL_SNAP = 3'd4;
   localparam [2:0] TL_MUL = 3'd5;
+  localparam [2:0] TL_EARLY = 3'd6;
 
   // ---------------------------------------------------------------------------
   // Functions
@@ -176,6 +178,8 @@ module ga_trk_corr #(
   reg  [         POS_W-1:0] bk_tic_pos;
 
   reg  [               3:0] pf_state;
+  reg  [GA_TRK_COUNT_W-1:0] pf_ctl2;
+  reg                       pf_borrow;
   reg  [               1:0] fr_state;
   reg  [               2:0] tl_state;
 
@@ -186,6 +190,11 @@ module ga_trk_corr #(
   wire                      out_set_load;
 
   wire                      tl_ram_we;
+  wire                      tl_early;
+  wire                      tl_acc_busy;
+  wire                      pf_acc_wait;
+  wire                      pf_acc_zero;
+  reg  [               2:0] pf_acc_rows;
 
   assign out_free = ~out_valid | loop_q_ready;
 
@@ -204,10 +213,15 @@ module ga_trk_corr #(
   wire                      tic_copy_before;
   wire [  GA_TRK_COUNT_W:0] tic_copy_ofs;
   wire                      tic_step_end;
+  wire [  GA_TRK_COUNT_W:0] count_diff;
+
+  // One subtractor for the TIC at the block start and for each command
+  // sample during the preload
+  assign count_diff = {1'b0, (pf_state == PF_DIFF) ? pf_ctl2 : tic_copy} - {1'b0, bk_start};
 
   assign tic_copy_next   = tic_copy + {{(GA_TRK_COUNT_W - GA_TRK_WORD_W) {1'b0}}, regs_tic_period};
   assign tic_copy_before = tic_copy_ofs[GA_TRK_COUNT_W];
-  assign tic_copy_ofs    = {1'b0, tic_copy} - {1'b0, bk_start};
+  assign tic_copy_ofs    = count_diff;
   assign tic_step_end    = out_set_load & ~tic_fresh & ~regs_tic_arm;
 
   always @(posedge clk or negedge rst_n) begin
@@ -341,9 +355,7 @@ module ga_trk_corr #(
   reg  [                2:0] pf_row_d;
   reg  [  GA_TRK_RAM_DW-1:0] pf_ctl0;
   reg  [               56:0] pf_ctl1;
-  reg  [ GA_TRK_COUNT_W-1:0] pf_ctl2;
-  reg  [  GA_TRK_RAM_DW-1:0] pf_st            [0:GA_TRK_STATE_ROWS-1];
-  reg  [   GA_TRK_COUNT_W:0] pf_diff;
+  reg  [  GA_TRK_RAM_DW-1:0] pf_st            [0:PF_ROWS-1];
   reg                        pf_before;
   reg                        pf_inside;
   reg  [          POS_W-1:0] pf_pos;
@@ -352,8 +364,6 @@ module ga_trk_corr #(
   reg                        pf_arm;
   reg                        pf_snap;
   reg  [                1:0] pf_mul_step;
-  reg  [     CODE_POS_W-1:0] pf_mul_code;
-  reg  [         PROD_W-1:0] pf_mul_carr;
   reg  [GA_TRK_DITHER_W-1:0] pf_dither;
 
   wire                       pf_take;
@@ -369,19 +379,22 @@ module ga_trk_corr #(
   wire [     CODE_POS_W-1:0] pf_mul_code_base;
   wire [     CODE_POS_W-1:0] pf_mul_code_next;
   wire [         PROD_W-1:0] pf_mul_carr_next;
-  wire [     CODE_POS_W-1:0] pf_init_code;
-  wire [        PHASE_W-1:0] pf_init_carr;
+  wire [     CODE_POS_W-1:0] pf_mul_code;
+  wire [         PROD_W-1:0] pf_mul_carr;
 
   assign pf_live = {{((1 << CW) - CHANNELS) {1'b0}}, loop_live};
   assign pf_op = pf_ctl1[GA_TRK_CR_OP+:GA_TRK_OP_W];
   assign pf_carr_word = pf_ctl0[GA_TRK_CR_CARR+:GA_TRK_WORD_W];
   assign pf_code_word = pf_ctl0[GA_TRK_CR_CODE+:GA_TRK_WORD_W];
   assign pf_ctl_fire = (pf_state == PF_CTL) && loop_ctl_gnt;
-  assign pf_st_req = (pf_state == PF_STATE) && !tl_ram_we;
+  assign pf_st_req = (pf_state == PF_STATE) && !tl_ram_we && !tl_acc_busy;
   assign pf_st_fire = pf_st_req;
 
   // Start state at lane 0 of the start word, the words times k0 taken off
-  // one bit of k0 per step
+  // one bit of k0 per step. The products build up in the state rows, which
+  // a START does not read.
+  assign pf_mul_code = {pf_st[2][CHIP_W-1:0], pf_st[1][GA_TRK_WORD_W-1:0]};
+  assign pf_mul_carr = pf_st[0][PROD_W-1:0];
   assign pf_mul_bit = pf_pos[{2'b00, pf_mul_step}];
   assign pf_mul_code_base = (pf_mul_step == 2'd0) ?
       {CHIP_LEN, pf_ctl1[GA_TRK_CR_FRAC+:GA_TRK_WORD_W]} : pf_mul_code;
@@ -391,8 +404,6 @@ module ga_trk_corr #(
       (pf_mul_bit ? ({{GA_TRK_LANE_W{pf_carr_word[GA_TRK_WORD_W-1]}}, pf_carr_word} <<
       pf_mul_step) : {PROD_W{1'b0}});
 
-  assign pf_init_code = pf_mul_code;
-  assign pf_init_carr = {{(PHASE_W - PROD_W) {pf_mul_carr[PROD_W-1]}}, pf_mul_carr};
 
   always @(posedge clk or negedge rst_n) begin : p_prefetch
     integer r;
@@ -407,7 +418,7 @@ module ga_trk_corr #(
       pf_ctl0     <= {GA_TRK_RAM_DW{1'b0}};
       pf_ctl1     <= 57'd0;
       pf_ctl2     <= {GA_TRK_COUNT_W{1'b0}};
-      pf_diff     <= {(GA_TRK_COUNT_W + 1) {1'b0}};
+      pf_borrow   <= 1'b0;
       pf_before   <= 1'b0;
       pf_inside   <= 1'b0;
       pf_pos      <= {POS_W{1'b0}};
@@ -416,10 +427,8 @@ module ga_trk_corr #(
       pf_arm      <= 1'b0;
       pf_snap     <= 1'b0;
       pf_mul_step <= 2'd0;
-      pf_mul_code <= {CODE_POS_W{1'b0}};
-      pf_mul_carr <= {PROD_W{1'b0}};
       pf_dither   <= {GA_TRK_DITHER_W{1'b0}};
-      for (r = 0; r < GA_TRK_STATE_ROWS; r = r + 1) begin
+      for (r = 0; r < PF_ROWS; r = r + 1) begin
         pf_st[r] <= {GA_TRK_RAM_DW{1'b0}};
       end
     end else begin
@@ -437,8 +446,8 @@ module ga_trk_corr #(
           default: pf_ctl2 <= loop_ctl_rdata[GA_TRK_CR_SAMPLE+:GA_TRK_COUNT_W];
         endcase
       end
-      if (pf_st_rd_d) begin
-        pf_st[pf_row_d] <= corr_ram_rdata;
+      if (pf_st_rd_d && pf_row_d <= FRONT_ROW) begin
+        pf_st[pf_row_d[1:0]] <= corr_ram_rdata;
       end
 
       case (pf_state)
@@ -471,13 +480,14 @@ module ga_trk_corr #(
           pf_state <= PF_DIFF;
         end
         PF_DIFF: begin
-          pf_diff  <= {1'b0, pf_ctl2} - {1'b0, bk_start};
-          pf_state <= PF_DECIDE;
+          pf_ctl2   <= count_diff[GA_TRK_COUNT_W-1:0];
+          pf_borrow <= count_diff[GA_TRK_COUNT_W];
+          pf_state  <= PF_DECIDE;
         end
         PF_DECIDE: begin
-          pf_before <= pf_diff[GA_TRK_COUNT_W];
-          pf_inside <= !pf_diff[GA_TRK_COUNT_W] && (pf_diff < BLOCK_SMP);
-          pf_pos    <= pf_diff[POS_W-1:0];
+          pf_before <= pf_borrow;
+          pf_inside <= !pf_borrow && ({1'b0, pf_ctl2} < BLOCK_SMP);
+          pf_pos    <= pf_ctl2[POS_W-1:0];
           pf_row    <= 3'd0;
           pf_state  <= (pf_op == GA_TRK_OP_START) ? PF_ACTION : PF_STATE;
         end
@@ -526,8 +536,11 @@ module ga_trk_corr #(
         end
         PF_MUL: begin
           pf_mul_step <= pf_mul_step + 1'b1;
-          pf_mul_code <= pf_mul_code_next;
-          pf_mul_carr <= pf_mul_carr_next;
+          if (pf_act == ACT_START) begin
+            pf_st[0][PROD_W-1:0] <= pf_mul_carr_next;
+            pf_st[1][GA_TRK_WORD_W-1:0] <= pf_mul_code_next[GA_TRK_WORD_W-1:0];
+            pf_st[2][CHIP_W-1:0] <= pf_mul_code_next[CODE_POS_W-1:GA_TRK_WORD_W];
+          end
           if (pf_mul_step == 2'd3) begin
             pf_state <= PF_INIT;
           end
@@ -539,8 +552,8 @@ module ga_trk_corr #(
         end
         PF_INIT: begin
           if (pf_act == ACT_START) begin
-            pf_st[0] <= pf_init_carr;
-            pf_st[1] <= {{GA_TRK_EPOCH_W{1'b1}}, pf_init_code[GA_TRK_WORD_W-1:0]};
+            pf_st[0] <= {{(PHASE_W - PROD_W) {pf_mul_carr[PROD_W-1]}}, pf_mul_carr};
+            pf_st[1] <= {{GA_TRK_EPOCH_W{1'b1}}, pf_mul_code[GA_TRK_WORD_W-1:0]};
             pf_st[2] <= {
               {(GA_TRK_RAM_DW - FRONT_W) {1'b0}},
               1'b0,
@@ -549,12 +562,12 @@ module ga_trk_corr #(
               MS20_LAST,
               pf_ctl1[GA_TRK_CR_G2+:GA_TRK_G_W],
               {GA_TRK_G_W{1'b0}},
-              pf_init_code[CODE_POS_W-1:GA_TRK_WORD_W]
+              pf_mul_code[CODE_POS_W-1:GA_TRK_WORD_W]
             };
-            pf_st[3] <= {GA_TRK_RAM_DW{1'b0}};
-            pf_st[4] <= {GA_TRK_RAM_DW{1'b0}};
           end
-          pf_state <= PF_FULL;
+          if (!pf_acc_wait) begin
+            pf_state <= PF_FULL;
+          end
         end
         PF_FULL: begin
           if (pf_take) begin
@@ -597,14 +610,13 @@ module ga_trk_corr #(
   wire [               4:0] pf_ns_ms20;
   wire [  GA_TRK_LEN_W-1:0] pf_ns_len;
   wire [   GA_TRK_BP_W-1:0] pf_ns_bp;
-  wire [     ACC_ALL_W-1:0] pf_ns_acc;
 
-  // Spare bits 47:45 of the state rows
+  // Spare bits 47:45 of row 2, and the sums, which go to the lanes
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [             191:0] pf_rows_hi;
+  wire [ GA_TRK_RAM_DW-1:0] pf_rows_hi;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign pf_rows_hi  = {pf_st[4], pf_st[3], pf_st[2]};
+  assign pf_rows_hi  = pf_st[2];
   assign pf_armed_in = pf_rows_hi[44];
   assign pf_ns_carr  = pf_st[0];
   assign pf_ns_frac  = pf_st[1][GA_TRK_WORD_W-1:0];
@@ -615,7 +627,6 @@ module ga_trk_corr #(
   assign pf_ns_ms20  = pf_rows_hi[35:31];
   assign pf_ns_len   = pf_rows_hi[38:36];
   assign pf_ns_bp    = pf_rows_hi[43:39];
-  assign pf_ns_acc   = pf_rows_hi[191:48];
 
   // ---------------------------------------------------------------------------
   // Slot start
@@ -623,33 +634,29 @@ module ga_trk_corr #(
   wire fr_start;
   wire fr_tokens;
 
-  assign pf_take   = (pf_state == PF_FULL) && (fr_state == FR_IDLE);
+  assign pf_take   = (pf_state == PF_FULL) && (fr_state == FR_IDLE) && !tl_early;
   assign fr_tokens = (pf_act == ACT_RUN) || (pf_act == ACT_START) || (pf_act == ACT_STOP);
   assign fr_start  = pf_take && fr_tokens;
 
   // Slot constants
-  reg  [           CW-1:0] fr_chan;
-  reg  [              2:0] fr_act;
-  reg                      fr_bank;
-  reg  [GA_TRK_WORD_W-1:0] fr_code_word;
-  reg  [GA_TRK_WORD_W-1:0] fr_carr_word;
-  reg  [           WW-1:0] fr_first_word;
-  reg  [           WW-1:0] fr_last_word;
-  reg  [        POS_W-1:0] fr_pos;
-  reg  [ GA_TRK_LEN_W-1:0] fr_cfg_len;
-  reg  [  GA_TRK_BP_W-1:0] fr_cfg_bp;
-  reg                      fr_snap;
-  reg  [             17:0] fr_ofs_e;
-  reg  [             17:0] fr_ofs_p;
-  reg  [             17:0] fr_ofs_l;
+  reg  [              CW-1:0] fr_chan;
+  reg  [                 2:0] fr_act;
+  reg                         fr_bank;
+  reg  [   GA_TRK_WORD_W-1:0] fr_code_word;
+  reg  [   GA_TRK_WORD_W-1:0] fr_carr_word;
+  reg  [              WW-1:0] fr_first_word;
+  reg  [              WW-1:0] fr_last_word;
+  reg  [           POS_W-1:0] fr_pos;
+  reg  [    GA_TRK_LEN_W-1:0] fr_cfg_len;
+  reg  [     GA_TRK_BP_W-1:0] fr_cfg_bp;
+  reg                         fr_snap;
+  reg  [                17:0] fr_ofs;
+  reg  [GA_TRK_SPACING_W-1:0] fr_spacing;
 
-  wire [             17:0] fr_ofs_base;
-  wire [             17:0] fr_half;
+  wire [                17:0] fr_ofs_next;
 
-  // d = (state mod 4096) - 2048 and h = SPACING x 2048. Every offset carries
-  // one extra chip, so the sums stay positive.
-  assign fr_ofs_base = {{7{~pf_dither[GA_TRK_DITHER_W-1]}}, pf_dither[GA_TRK_DITHER_W-2:0]} + OFS_CHIP;
-  assign fr_half = {2'b00, pf_ctl1[GA_TRK_CR_SPACING+:GA_TRK_SPACING_W], 11'd0};
+  // d = (state mod 4096) - 2048 plus one chip, so the sums stay positive
+  assign fr_ofs_next = {{7{~pf_dither[GA_TRK_DITHER_W-1]}}, pf_dither[GA_TRK_DITHER_W-2:0]} + OFS_CHIP;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -664,9 +671,8 @@ module ga_trk_corr #(
       fr_cfg_len    <= {GA_TRK_LEN_W{1'b0}};
       fr_cfg_bp     <= {GA_TRK_BP_W{1'b0}};
       fr_snap       <= 1'b0;
-      fr_ofs_e      <= 18'd0;
-      fr_ofs_p      <= 18'd0;
-      fr_ofs_l      <= 18'd0;
+      fr_ofs        <= 18'd0;
+      fr_spacing    <= {GA_TRK_SPACING_W{1'b0}};
     end else if (pf_take) begin
       fr_chan       <= pf_chan;
       fr_act        <= pf_act;
@@ -678,9 +684,8 @@ module ga_trk_corr #(
       fr_cfg_len    <= pf_ctl1[GA_TRK_CR_LEN+:GA_TRK_LEN_W];
       fr_cfg_bp     <= pf_ctl1[GA_TRK_CR_BP+:GA_TRK_BP_W];
       fr_snap       <= pf_snap;
-      fr_ofs_e      <= fr_ofs_base + fr_half;
-      fr_ofs_p      <= fr_ofs_base;
-      fr_ofs_l      <= fr_ofs_base - fr_half;
+      fr_ofs        <= fr_ofs_next;
+      fr_spacing    <= pf_ctl1[GA_TRK_CR_SPACING+:GA_TRK_SPACING_W];
       if (fr_tokens) begin
         fr_bank <= ~fr_bank;
       end
@@ -695,13 +700,10 @@ module ga_trk_corr #(
   reg  [           WW-1:0] f0_word;
   reg                      f0_valid;
   reg                      f1_valid;
-  reg                      f2_valid;
   reg                      f3_valid;
   reg  [           WW-1:0] f1_word;
-  reg  [           WW-1:0] f2_word;
   reg  [           WW-1:0] f3_word;
   reg  [              1:0] f1_step;
-  reg  [              1:0] f2_step;
   reg  [              1:0] f3_step;
 
   wire                     f_adv;
@@ -719,13 +721,10 @@ module ga_trk_corr #(
       f0_word  <= {WW{1'b0}};
       f0_valid <= 1'b0;
       f1_valid <= 1'b0;
-      f2_valid <= 1'b0;
       f3_valid <= 1'b0;
       f1_word  <= {WW{1'b0}};
-      f2_word  <= {WW{1'b0}};
       f3_word  <= {WW{1'b0}};
       f1_step  <= 2'd0;
-      f2_step  <= 2'd0;
       f3_step  <= 2'd0;
     end else begin
       if (fr_start) begin
@@ -741,19 +740,15 @@ module ga_trk_corr #(
           f0_valid <= (f0_word != fr_last_word);
         end
         f1_valid <= f0_valid;
-        f2_valid <= f1_valid;
-        f3_valid <= f2_valid;
+        f3_valid <= f1_valid;
         f1_word  <= f0_word;
-        f2_word  <= f1_word;
-        f3_word  <= f2_word;
+        f3_word  <= f1_word;
         f1_step  <= f0_sum[GA_TRK_WORD_W+1:GA_TRK_WORD_W];
-        f2_step  <= f1_step;
-        f3_step  <= f2_step;
+        f3_step  <= f1_step;
       end
       if (corr_clear) begin
         f0_valid <= 1'b0;
         f1_valid <= 1'b0;
-        f2_valid <= 1'b0;
         f3_valid <= 1'b0;
       end
     end
@@ -772,11 +767,10 @@ module ga_trk_corr #(
   reg  [               1:0] f3_cfg;
   reg                       f3_chip_ge;
   reg                       f3_chip_last;
-  reg                       f3_chip_before;
   reg                       f3_first_epoch;
   reg                       f3_ends;
 
-  wire [       2*LANES-1:0] lane_pos_chip;
+  wire [         LANES-1:0] lane_hit;
   wire [               3:0] code_window;
   wire [    GA_TRK_G_W-1:0] code_g1;
   wire [    GA_TRK_G_W-1:0] code_g2;
@@ -813,11 +807,7 @@ module ga_trk_corr #(
   // form a tail of the word, so the lanes before the epoch are the others.
   generate
     for (g = 0; g < LANES; g = g + 1) begin : g_hit
-      wire [1:0] pos_chip;
-
-      assign pos_chip = lane_pos_chip[2*g+:2];
-      assign f3_hit[g] = f3_chip_ge || (f3_chip_last && (pos_chip != 2'd0)) ||
-          (f3_chip_before && pos_chip[1]);
+      assign f3_hit[g] = f3_chip_ge || (f3_chip_last && lane_hit[g]);
       assign f3_below_pos[g] = (g < fr_pos[GA_TRK_LANE_W-1:0]);
     end
   endgenerate
@@ -880,7 +870,6 @@ module ga_trk_corr #(
       f3_cfg         <= CFG_NONE;
       f3_chip_ge     <= 1'b0;
       f3_chip_last   <= 1'b0;
-      f3_chip_before <= 1'b0;
       f3_first_epoch <= 1'b0;
       f3_ends        <= 1'b0;
       int_pend       <= 1'b0;
@@ -899,7 +888,6 @@ module ga_trk_corr #(
         f3_cfg <= pf_cfg;
         f3_chip_ge <= (pf_ns_chip >= CHIP_LEN);
         f3_chip_last <= (pf_ns_chip == CHIP_LAST);
-        f3_chip_before <= (pf_ns_chip == CHIP_BEFORE);
         f3_first_epoch <= (pf_ns_epoch == {GA_TRK_EPOCH_W{1'b1}});
         f3_ends <= (pf_ns_epoch != {GA_TRK_EPOCH_W{1'b1}}) && int_ends(
             start_ms20_next, pf_ns_bp, pf_ns_len
@@ -919,11 +907,10 @@ module ga_trk_corr #(
           end
         end
         if (f3_done) begin
-          f3_pass        <= 1'b0;
-          f3_chip        <= f3_chip_next;
-          f3_chip_ge     <= (f3_chip_next >= CHIP_LEN);
-          f3_chip_last   <= (f3_chip_next == CHIP_LAST);
-          f3_chip_before <= (f3_chip_next == CHIP_BEFORE);
+          f3_pass      <= 1'b0;
+          f3_chip      <= f3_chip_next;
+          f3_chip_ge   <= (f3_chip_next >= CHIP_LEN);
+          f3_chip_last <= (f3_chip_next == CHIP_LAST);
         end
       end
       if (f3_fire && f3_tok_int) begin
@@ -966,36 +953,35 @@ module ga_trk_corr #(
   reg                  tl_bank;
 
   ga_trk_corr_lanes u_lanes (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .lane_clear        (corr_clear),
-      .lane_slot_load    (fr_start),
-      .lane_carr_hi      (pf_carr_word[GA_TRK_WORD_W-1:GA_TRK_WORD_W-16]),
-      .lane_early_ofs    (fr_ofs_e),
-      .lane_prompt_ofs   (fr_ofs_p),
-      .lane_late_ofs     (fr_ofs_l),
-      .lane_adv          (f_adv),
-      .lane_frac_hi      (f0_frac[GA_TRK_WORD_W-1:GA_TRK_WORD_W-16]),
-      .lane_sum_hi       (f0_sum[GA_TRK_WORD_W:GA_TRK_WORD_W-16]),
-      .lane_phase_hi     (f0_carr[GA_TRK_WORD_W-1:GA_TRK_WORD_W-16]),
-      .lane_window       (code_window),
-      .lane_pos_chip     (lane_pos_chip),
-      .lane_tok_valid    (f3_fire && !corr_clear),
-      .lane_tok_mask     (f3_mask),
-      .lane_tok_bank     (fr_bank),
-      .lane_tok_last     (f3_tok_last),
-      .lane_tok_int      (f3_tok_int),
-      .lane_tok_restart  (f3_tok_restart),
-      .lane_rd_data      (buf_rd_data),
-      .lane_acc_load     (fr_start),
-      .lane_acc_load_bank(~fr_bank),
-      .lane_acc_load_data(pf_ns_acc),
-      .lane_acc_rd_bank  (tl_bank),
-      .lane_acc_rd_data  (lane_acc_rd_data),
-      .lane_int_valid    (lane_int_valid),
-      .lane_int_data     (lane_int_data),
-      .lane_last_valid   (lane_last_valid),
-      .lane_last_bank    (lane_last_bank)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lane_clear      (corr_clear),
+      .lane_slot_load  (fr_start),
+      .lane_code_hi    (pf_code_word[GA_TRK_WORD_W-1:GA_TRK_WORD_W-16]),
+      .lane_carr_hi    (fr_carr_word[GA_TRK_WORD_W-1:GA_TRK_WORD_W-16]),
+      .lane_dither_ofs (fr_ofs),
+      .lane_spacing    (fr_spacing),
+      .lane_adv        (f_adv),
+      .lane_frac_hi    (f0_frac[GA_TRK_WORD_W-1:GA_TRK_WORD_W-16]),
+      .lane_phase_hi   (f0_carr[GA_TRK_WORD_W-1:GA_TRK_WORD_W-16]),
+      .lane_window     (code_window),
+      .lane_hit        (lane_hit),
+      .lane_tok_valid  (f3_fire && !corr_clear),
+      .lane_tok_mask   (f3_mask),
+      .lane_tok_bank   (fr_bank),
+      .lane_tok_last   (f3_tok_last),
+      .lane_tok_int    (f3_tok_int),
+      .lane_tok_restart(f3_tok_restart),
+      .lane_rd_data    (buf_rd_data),
+      .lane_acc_wr_rows(pf_acc_rows),
+      .lane_acc_wr_bank(~fr_bank),
+      .lane_acc_wr_data(pf_acc_zero ? {GA_TRK_RAM_DW{1'b0}} : corr_ram_rdata),
+      .lane_acc_rd_bank(tl_bank),
+      .lane_acc_rd_data(lane_acc_rd_data),
+      .lane_int_valid  (lane_int_valid),
+      .lane_int_data   (lane_int_data),
+      .lane_last_valid (lane_last_valid),
+      .lane_last_bank  (lane_last_bank)
   );
 
   // Bank of each slot once its last word has been summed
@@ -1052,9 +1038,11 @@ module ga_trk_corr #(
   // ---------------------------------------------------------------------------
   wire fr_empty;
   wire fr_hand;
+  wire fr_write;
 
-  assign fr_empty = !f0_valid && !f1_valid && !f2_valid && !f3_valid;
+  assign fr_empty = !f0_valid && !f1_valid && !f3_valid;
   assign fr_hand  = (fr_state == FR_HAND) && (tl_state == TL_IDLE);
+  assign fr_write = (fr_act == ACT_RUN) || (fr_act == ACT_START);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1094,8 +1082,6 @@ module ga_trk_corr #(
   reg                       tl_snap;
   reg  [               2:0] tl_row;
   reg  [               1:0] tl_mul_step;
-  reg  [       PHASE_W-1:0] tl_row0;
-  reg  [ GA_TRK_RAM_DW-1:0] tl_row1;
   reg  [       FRONT_W-1:0] tl_front;
   reg  [    CODE_POS_W-1:0] tl_code_pos;
   reg  [       PHASE_W-1:0] tl_carr_pos;
@@ -1115,7 +1101,26 @@ module ga_trk_corr #(
   assign tl_wb = (tl_act == ACT_RUN) || (tl_act == ACT_START);
   assign tic_lane = bk_tic_pos[GA_TRK_LANE_W-1:0];
   assign tl_rows_hi = {lane_acc_rd_data, 3'd0, tl_front};
-  assign tl_ram_we = (tl_state == TL_WRITE);
+  assign tl_ram_we = (tl_state == TL_WRITE) || (tl_state == TL_EARLY);
+  assign tl_early = (tl_state == TL_EARLY) && (tl_row == 3'd0);
+
+  // The free bank holds the previous slot's sums until they are written.
+  assign tl_acc_busy = (tl_state == TL_MUL) || (tl_state == TL_DRAIN) || tl_ram_we;
+  assign pf_acc_wait = (pf_act == ACT_START) && tl_acc_busy;
+  assign pf_acc_zero = (pf_state == PF_INIT) && (pf_act == ACT_START) && !tl_acc_busy;
+
+  // Sums of rows 2 to 4 into the free bank
+  always @(*) begin
+    pf_acc_rows = {3{pf_acc_zero}};
+    if (pf_st_rd_d) begin
+      case (pf_row_d)
+        3'd2:    pf_acc_rows = 3'b001;
+        3'd3:    pf_acc_rows = 3'b010;
+        3'd4:    pf_acc_rows = 3'b100;
+        default: pf_acc_rows = 3'b000;
+      endcase
+    end
+  end
   assign tl_wrap = (tl_code_pos[CODE_POS_W-1:GA_TRK_WORD_W] >= CHIP_LEN);
   assign tl_snap_chip  = tl_code_pos[GA_TRK_WORD_W+GA_TRK_G_W-1:GA_TRK_WORD_W] -
       (tl_wrap ? CHIP_LEN[GA_TRK_G_W-1:0] : {GA_TRK_G_W{1'b0}});
@@ -1132,8 +1137,6 @@ module ga_trk_corr #(
       tl_bank      <= 1'b0;
       tl_row       <= 3'd0;
       tl_mul_step  <= 2'd0;
-      tl_row0      <= {PHASE_W{1'b0}};
-      tl_row1      <= {GA_TRK_RAM_DW{1'b0}};
       tl_front     <= {FRONT_W{1'b0}};
       tl_code_pos  <= {CODE_POS_W{1'b0}};
       tl_carr_pos  <= {PHASE_W{1'b0}};
@@ -1144,21 +1147,26 @@ module ga_trk_corr #(
       case (tl_state)
         TL_IDLE: begin
           if (fr_hand) begin
-            tl_state     <= fr_snap ? TL_MUL : TL_DRAIN;
+            tl_state     <= fr_write ? TL_EARLY : (fr_snap ? TL_MUL : TL_DRAIN);
             tl_chan      <= fr_chan;
             tl_act       <= fr_act;
             tl_snap      <= fr_snap;
             tl_bank      <= fr_bank;
             tl_row       <= 3'd0;
             tl_mul_step  <= 2'd0;
-            tl_row0      <= f0_carr;
-            tl_row1      <= {f3_epoch, f0_frac};
             tl_front     <= {f3_armed, f3_bp, f3_len, f3_ms20, code_g2, code_g1, f3_chip};
             tl_code_pos  <= {snap_chip, snap_frac};
             tl_carr_pos  <= snap_carr;
             tl_epoch     <= snap_epoch;
             tl_code_word <= fr_code_word;
             tl_carr_word <= fr_carr_word;
+          end
+        end
+        // Rows 0 and 1 straight from the front, which waits for them
+        TL_EARLY: begin
+          tl_row <= tl_row + 1'b1;
+          if (tl_row == 3'd1) begin
+            tl_state <= tl_snap ? TL_MUL : TL_DRAIN;
           end
         end
         // Snapshot lane k times the words, one bit of k per step
@@ -1218,8 +1226,8 @@ module ga_trk_corr #(
 
   always @(*) begin
     case (tl_row)
-      3'd0:    tl_wdata = tl_row0;
-      3'd1:    tl_wdata = tl_row1;
+      3'd0:    tl_wdata = f0_carr;
+      3'd1:    tl_wdata = {f3_epoch, f0_frac};
       3'd2:    tl_wdata = tl_rows_hi[63:0];
       3'd3:    tl_wdata = tl_rows_hi[127:64];
       default: tl_wdata = tl_rows_hi[191:128];

@@ -8,17 +8,16 @@ module ga_trk_corr_lanes (
     input  wire         lane_clear,
     // slot constants
     input  wire         lane_slot_load,
+    input  wire [ 15:0] lane_code_hi,
     input  wire [ 15:0] lane_carr_hi,
-    input  wire [ 17:0] lane_early_ofs,
-    input  wire [ 17:0] lane_prompt_ofs,
-    input  wire [ 17:0] lane_late_ofs,
+    input  wire [ 17:0] lane_dither_ofs,
+    input  wire [  4:0] lane_spacing,
     // position stages
     input  wire         lane_adv,
     input  wire [ 15:0] lane_frac_hi,
-    input  wire [ 16:0] lane_sum_hi,
     input  wire [ 15:0] lane_phase_hi,
     input  wire [  3:0] lane_window,
-    output wire [ 31:0] lane_pos_chip,
+    output wire [ 15:0] lane_hit,
     // word issue
     input  wire         lane_tok_valid,
     input  wire [ 15:0] lane_tok_mask,
@@ -28,9 +27,9 @@ module ga_trk_corr_lanes (
     input  wire         lane_tok_restart,
     input  wire [ 63:0] lane_rd_data,
     // accumulator banks
-    input  wire         lane_acc_load,
-    input  wire         lane_acc_load_bank,
-    input  wire [143:0] lane_acc_load_data,
+    input  wire [  2:0] lane_acc_wr_rows,
+    input  wire         lane_acc_wr_bank,
+    input  wire [ 63:0] lane_acc_wr_data,
     input  wire         lane_acc_rd_bank,
     output wire [143:0] lane_acc_rd_data,
     // results
@@ -46,16 +45,14 @@ module ga_trk_corr_lanes (
   // Local constants
   // ---------------------------------------------------------------------------
   localparam integer LANES = GA_TRK_LANES;
-  localparam integer POS_W = 18;
-  localparam integer DELTA_W = 17;
+  localparam integer OFS_W = 16;
+  localparam integer BASE_W = 18;
+  localparam integer LOW_W = 11;
+  localparam integer HIGH_W = BASE_W - LOW_W;
   localparam integer MIX_W = 7;
-  localparam integer SUM1_W = MIX_W + 1;
-  localparam integer SUM2_W = MIX_W + 2;
-  localparam integer SUM3_W = MIX_W + 3;
   localparam integer SUM_W = MIX_W + 4;
   localparam integer ACC_W = GA_TRK_ACC_W;
   localparam integer ACCS = 6;
-  localparam integer QUARTERS = 4;
 
   localparam [15:0] CARR_HALF_BIN = 16'd2048;
 
@@ -114,17 +111,6 @@ module ga_trk_corr_lanes (
     end
   endfunction
 
-  function automatic [4:0] chip_count;
-    input [LANES-1:0] chips;
-    integer i;
-    begin
-      chip_count = 5'd0;
-      for (i = 0; i < LANES; i = i + 1) begin
-        chip_count = chip_count + {4'd0, chips[i]};
-      end
-    end
-  endfunction
-
   function automatic signed [ACC_W-1:0] acc_sat_add;
     input signed [ACC_W-1:0] acc;
     input signed [SUM_W-1:0] sum;
@@ -140,218 +126,153 @@ module ga_trk_corr_lanes (
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Carrier lane offsets
+  // Lane offsets k x W and k x C
   // ---------------------------------------------------------------------------
-  reg  [16*LANES-1:0] lane_carr_ofs;
+  // One network of odd multiples serves both words, the code word in the
+  // load cycle and the carrier word in the cycle after. Both are in place
+  // before the first word of the slot reaches them.
+  reg              load_carr;
+  reg  [OFS_W-1:0] code_ofs  [0:LANES-1];
+  reg  [OFS_W-1:0] carr_ofs  [0:LANES-1];
 
-  wire [        15:0] carr_odd      [      0:7];
-  wire [        15:0] carr_mul      [0:LANES-1];
+  wire [OFS_W-1:0] mul_in;
+  wire [OFS_W-1:0] mul_odd   [      0:7];
+  wire [OFS_W-1:0] mul_lane  [0:LANES-1];
 
-  assign carr_odd[0] = lane_carr_hi;
-  assign carr_odd[1] = lane_carr_hi + (lane_carr_hi << 1);
-  assign carr_odd[2] = lane_carr_hi + (lane_carr_hi << 2);
-  assign carr_odd[3] = (lane_carr_hi << 3) - lane_carr_hi;
-  assign carr_odd[4] = (lane_carr_hi << 3) + lane_carr_hi;
-  assign carr_odd[5] = (lane_carr_hi << 3) + carr_odd[1];
-  assign carr_odd[6] = (lane_carr_hi << 3) + carr_odd[2];
-  assign carr_odd[7] = (lane_carr_hi << 4) - lane_carr_hi;
+  assign mul_in = load_carr ? lane_carr_hi : lane_code_hi;
+  assign mul_odd[0] = mul_in;
+  assign mul_odd[1] = mul_in + (mul_in << 1);
+  assign mul_odd[2] = mul_in + (mul_in << 2);
+  assign mul_odd[3] = (mul_in << 3) - mul_in;
+  assign mul_odd[4] = (mul_in << 3) + mul_in;
+  assign mul_odd[5] = (mul_in << 3) + mul_odd[1];
+  assign mul_odd[6] = (mul_in << 3) + mul_odd[2];
+  assign mul_odd[7] = (mul_in << 4) - mul_in;
 
   genvar g;
 
   generate
-    for (g = 0; g < LANES; g = g + 1) begin : g_carr_mul
+    for (g = 0; g < LANES; g = g + 1) begin : g_mul
       if (g == 0) begin : g_zero
-        assign carr_mul[g] = 16'd0;
+        assign mul_lane[g] = {OFS_W{1'b0}};
       end else if (g % 8 == 0) begin : g_by8
-        assign carr_mul[g] = lane_carr_hi << 3;
+        assign mul_lane[g] = mul_in << 3;
       end else if (g % 4 == 0) begin : g_by4
-        assign carr_mul[g] = carr_odd[g/8] << 2;
+        assign mul_lane[g] = mul_odd[g/8] << 2;
       end else if (g % 2 == 0) begin : g_by2
-        assign carr_mul[g] = carr_odd[g/4] << 1;
+        assign mul_lane[g] = mul_odd[g/4] << 1;
       end else begin : g_odd
-        assign carr_mul[g] = carr_odd[g/2];
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          lane_carr_ofs[16*g+:16] <= 16'd0;
-        end else if (lane_slot_load) begin
-          lane_carr_ofs[16*g+:16] <= carr_mul[g] + CARR_HALF_BIN;
-        end
+        assign mul_lane[g] = mul_odd[g/2];
       end
     end
   endgenerate
 
-  // ---------------------------------------------------------------------------
-  // Position stage 1: code step of the word
-  // ---------------------------------------------------------------------------
-  reg  [       15:0] pos1_frac;
-  reg  [DELTA_W-1:0] pos1_sum;
-  reg  [       15:0] pos1_phase;
-
-  // ---------------------------------------------------------------------------
-  // Position stage 2: lane positions and carrier indices
-  // ---------------------------------------------------------------------------
-  reg  [       15:0] pos2_frac;
-  reg  [DELTA_W-1:0] pos2_delta;
-  reg  [    POS_W:0] pos2_early;
-  reg  [    POS_W:0] pos2_prompt;
-  reg  [    POS_W:0] pos2_late;
-  reg  [DELTA_W+2:0] pos2_delta3;
-  reg  [DELTA_W+2:0] pos2_delta5;
-  reg  [       15:0] pos2_phase;
-
-  // ---------------------------------------------------------------------------
-  // Position stage 3: lane chips
-  // ---------------------------------------------------------------------------
-  reg  [        7:0] pos3_sel       [0:LANES-1];
-  reg  [        3:0] pos3_carr      [0:LANES-1];
-
-  wire [DELTA_W-1:0] pos1_delta;
-  wire [    POS_W:0] pos1_early;
-  wire [    POS_W:0] pos1_prompt;
-  wire [    POS_W:0] pos1_late;
-  wire [DELTA_W+2:0] pos1_delta3;
-  wire [DELTA_W+2:0] pos1_delta5;
-  wire [DELTA_W+3:0] pos2_prod      [0:LANES-1];
-  wire [  POS_W-1:0] pos2_pos       [0:LANES-1];
-  wire [    POS_W:0] pos2_early_pos [0:LANES-1];
-  wire [    POS_W:0] pos2_prompt_pos[0:LANES-1];
-  wire [    POS_W:0] pos2_late_pos  [0:LANES-1];
-  wire [       15:0] pos2_carr      [0:LANES-1];
-
-  assign pos1_delta  = pos1_sum - {1'b0, pos1_frac};
-  assign pos1_early  = {3'd0, pos1_frac} + {1'b0, lane_early_ofs};
-  assign pos1_prompt = {3'd0, pos1_frac} + {1'b0, lane_prompt_ofs};
-  assign pos1_late   = {3'd0, pos1_frac} + {1'b0, lane_late_ofs};
-  assign pos1_delta3 = {3'd0, pos1_delta} + {2'd0, pos1_delta, 1'b0};
-  assign pos1_delta5 = {3'd0, pos1_delta} + {1'b0, pos1_delta, 2'd0};
-
-  // Odd multiples of the lane step, shared by the lanes
-  wire [DELTA_W+3:0] pos2_odd[0:7];
-  wire [DELTA_W+3:0] pos2_d1;
-
-  assign pos2_d1     = {4'd0, pos2_delta};
-  assign pos2_odd[0] = pos2_d1;
-  assign pos2_odd[1] = {1'b0, pos2_delta3};
-  assign pos2_odd[2] = {1'b0, pos2_delta5};
-  assign pos2_odd[3] = (pos2_d1 << 3) - pos2_d1;
-  assign pos2_odd[4] = (pos2_d1 << 3) + pos2_d1;
-  assign pos2_odd[5] = (pos2_d1 << 3) + pos2_odd[1];
-  assign pos2_odd[6] = (pos2_d1 << 3) + pos2_odd[2];
-  assign pos2_odd[7] = (pos2_d1 << 4) - pos2_d1;
-
-  generate
-    for (g = 0; g < LANES; g = g + 1) begin : g_pos
-      if (g == 0) begin : g_zero
-        assign pos2_prod[g] = {(DELTA_W + 4) {1'b0}};
-      end else if (g % 8 == 0) begin : g_by8
-        assign pos2_prod[g] = pos2_d1 << 3;
-      end else if (g % 4 == 0) begin : g_by4
-        assign pos2_prod[g] = pos2_odd[g/8] << 2;
-      end else if (g % 2 == 0) begin : g_by2
-        assign pos2_prod[g] = pos2_odd[g/4] << 1;
-      end else begin : g_odd
-        assign pos2_prod[g] = pos2_odd[g/2];
-      end
-      assign pos2_pos[g] = {2'b00, pos2_frac} + {1'b0, pos2_prod[g][DELTA_W+3:4]};
-      assign pos2_early_pos[g] = pos2_early + {2'b00, pos2_prod[g][DELTA_W+3:4]};
-      assign pos2_prompt_pos[g] = pos2_prompt + {2'b00, pos2_prod[g][DELTA_W+3:4]};
-      assign pos2_late_pos[g] = pos2_late + {2'b00, pos2_prod[g][DELTA_W+3:4]};
-      assign pos2_carr[g] = pos2_phase + lane_carr_ofs[16*g+:16];
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin : p_pos
+  always @(posedge clk or negedge rst_n) begin : p_ofs
     integer k;
 
     if (!rst_n) begin
-      pos1_frac <= 16'd0;
-      pos1_sum <= {DELTA_W{1'b0}};
-      pos1_phase <= 16'd0;
-      pos2_frac <= 16'd0;
-      pos2_delta <= {DELTA_W{1'b0}};
-      pos2_early <= {(POS_W + 1) {1'b0}};
-      pos2_prompt <= {(POS_W + 1) {1'b0}};
-      pos2_late <= {(POS_W + 1) {1'b0}};
-      pos2_delta3 <= {(DELTA_W + 3) {1'b0}};
-      pos2_delta5 <= {(DELTA_W + 3) {1'b0}};
-      pos2_phase <= 16'd0;
+      load_carr <= 1'b0;
       for (k = 0; k < LANES; k = k + 1) begin
-        pos3_sel[k]  <= 8'd0;
-        pos3_carr[k] <= 4'd0;
+        code_ofs[k] <= {OFS_W{1'b0}};
+        carr_ofs[k] <= {OFS_W{1'b0}};
       end
-    end else if (lane_adv) begin
-      pos1_frac <= lane_frac_hi;
-      pos1_sum <= lane_sum_hi;
-      pos1_phase <= lane_phase_hi;
-      pos2_frac <= pos1_frac;
-      pos2_delta <= pos1_delta;
-      pos2_early <= pos1_early;
-      pos2_prompt <= pos1_prompt;
-      pos2_late <= pos1_late;
-      pos2_delta3 <= pos1_delta3;
-      pos2_delta5 <= pos1_delta5;
-      pos2_phase <= pos1_phase;
+    end else begin
+      load_carr <= lane_slot_load;
       for (k = 0; k < LANES; k = k + 1) begin
-        pos3_sel[k] <= {
-          pos2_pos[k][17:16],
-          pos2_early_pos[k][17:16],
-          pos2_prompt_pos[k][17:16],
-          pos2_late_pos[k][17:16]
-        };
-        pos3_carr[k] <= pos2_carr[k][15:12];
+        if (lane_slot_load) begin
+          code_ofs[k] <= mul_lane[k];
+        end
+        if (load_carr) begin
+          carr_ofs[k] <= mul_lane[k];
+        end
       end
     end
   end
 
-  // Chip offsets -1 to 2 index the window as 0 to 3, because every lane
-  // offset carries an extra 2^16.
-  wire [LANES-1:0] pos3_chip_e;
-  wire [LANES-1:0] pos3_chip_p;
-  wire [LANES-1:0] pos3_chip_l;
+  // ---------------------------------------------------------------------------
+  // Position stages
+  // ---------------------------------------------------------------------------
+  // The base is F + d + 2^16, so that the early, prompt and late offsets of
+  // lane k are bits 17:16 of base + h, base and base - h plus k x W, and
+  // index the chips -1 to 2 of the window as 0 to 3.
+  reg  [      15:0] pos1_frac;
+  reg  [BASE_W-1:0] pos1_base;
+  reg  [      15:0] pos1_phase;
+  reg  [ LANES-1:0] pos2_hit;
+  reg  [BASE_W-1:0] pos2_base;
+  reg  [      15:0] pos2_phase;
 
+  wire [ LANES-1:0] pos1_hit;
+
+  // Lane k reaches the next chip if F + k x W >= 2^16.
   generate
-    for (g = 0; g < LANES; g = g + 1) begin : g_chip
-      assign pos3_chip_e[g] = lane_window[pos3_sel[g][5:4]];
-      assign pos3_chip_p[g] = lane_window[pos3_sel[g][3:2]];
-      assign pos3_chip_l[g] = lane_window[pos3_sel[g][1:0]];
-      assign lane_pos_chip[2*g+:2] = pos3_sel[g][7:6];
+    for (g = 0; g < LANES; g = g + 1) begin : g_hit
+      // Only the carry is used
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [16:0] sum;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign sum = {1'b0, pos1_frac} + {1'b0, code_ofs[g]};
+      assign pos1_hit[g] = sum[16];
     end
   endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos1_frac  <= 16'd0;
+      pos1_base  <= {BASE_W{1'b0}};
+      pos1_phase <= 16'd0;
+      pos2_hit   <= {LANES{1'b0}};
+      pos2_base  <= {BASE_W{1'b0}};
+      pos2_phase <= 16'd0;
+    end else if (lane_adv) begin
+      pos1_frac  <= lane_frac_hi;
+      pos1_base  <= {2'b00, lane_frac_hi} + lane_dither_ofs;
+      pos1_phase <= lane_phase_hi + CARR_HALF_BIN;
+      pos2_hit   <= pos1_hit;
+      pos2_base  <= pos1_base;
+      pos2_phase <= pos1_phase;
+    end
+  end
+
+  assign lane_hit = pos2_hit;
 
   // ---------------------------------------------------------------------------
   // Word stage 1: read in flight
   // ---------------------------------------------------------------------------
-  reg             w1_valid;
-  reg [LANES-1:0] w1_mask;
-  reg             w1_bank;
-  reg             w1_last;
-  reg             w1_int;
-  reg             w1_restart;
-  reg [      3:0] w1_carr    [0:LANES-1];
-  reg [LANES-1:0] w1_chip_e;
-  reg [LANES-1:0] w1_chip_p;
-  reg [LANES-1:0] w1_chip_l;
+  reg               w1_valid;
+  reg  [ LANES-1:0] w1_mask;
+  reg               w1_bank;
+  reg               w1_last;
+  reg               w1_int;
+  reg               w1_restart;
+  reg  [BASE_W-1:0] w1_base;
+  reg  [      15:0] w1_phase;
+  reg  [       3:0] w1_window;
 
   // ---------------------------------------------------------------------------
   // Word stage 2: samples registered
   // ---------------------------------------------------------------------------
-  reg             w2_valid;
-  reg [LANES-1:0] w2_mask;
-  reg             w2_bank;
-  reg             w2_last;
-  reg             w2_int;
-  reg             w2_restart;
-  reg [      3:0] w2_carr    [0:LANES-1];
-  reg [LANES-1:0] w2_chip_e;
-  reg [LANES-1:0] w2_chip_p;
-  reg [LANES-1:0] w2_chip_l;
-  reg [     63:0] w2_data;
+  reg               w2_valid;
+  reg  [ LANES-1:0] w2_mask;
+  reg               w2_bank;
+  reg               w2_last;
+  reg               w2_int;
+  reg               w2_restart;
+  reg  [ LOW_W-1:0] w2_low;
+  reg  [HIGH_W-1:0] w2_high_e;
+  reg  [HIGH_W-1:0] w2_high_p;
+  reg  [HIGH_W-1:0] w2_high_l;
+  reg  [      15:0] w2_phase;
+  reg  [       3:0] w2_window;
+  reg  [      63:0] w2_data;
 
-  always @(posedge clk or negedge rst_n) begin : p_word_in
-    integer k;
+  wire [HIGH_W-1:0] w1_high;
 
+  // h = SPACING x 2048 leaves the low 11 bits of the base alone.
+  assign w1_high = w1_base[BASE_W-1:LOW_W];
+
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w1_valid   <= 1'b0;
       w1_mask    <= {LANES{1'b0}};
@@ -359,23 +280,22 @@ module ga_trk_corr_lanes (
       w1_last    <= 1'b0;
       w1_int     <= 1'b0;
       w1_restart <= 1'b0;
-      w1_chip_e  <= {LANES{1'b0}};
-      w1_chip_p  <= {LANES{1'b0}};
-      w1_chip_l  <= {LANES{1'b0}};
+      w1_base    <= {BASE_W{1'b0}};
+      w1_phase   <= 16'd0;
+      w1_window  <= 4'd0;
       w2_valid   <= 1'b0;
       w2_mask    <= {LANES{1'b0}};
       w2_bank    <= 1'b0;
       w2_last    <= 1'b0;
       w2_int     <= 1'b0;
       w2_restart <= 1'b0;
-      w2_chip_e  <= {LANES{1'b0}};
-      w2_chip_p  <= {LANES{1'b0}};
-      w2_chip_l  <= {LANES{1'b0}};
+      w2_low     <= {LOW_W{1'b0}};
+      w2_high_e  <= {HIGH_W{1'b0}};
+      w2_high_p  <= {HIGH_W{1'b0}};
+      w2_high_l  <= {HIGH_W{1'b0}};
+      w2_phase   <= 16'd0;
+      w2_window  <= 4'd0;
       w2_data    <= 64'd0;
-      for (k = 0; k < LANES; k = k + 1) begin
-        w1_carr[k] <= 4'd0;
-        w2_carr[k] <= 4'd0;
-      end
     end else begin
       w1_valid   <= lane_tok_valid & ~lane_clear;
       w2_valid   <= w1_valid & ~lane_clear;
@@ -384,54 +304,72 @@ module ga_trk_corr_lanes (
       w1_last    <= lane_tok_last;
       w1_int     <= lane_tok_int;
       w1_restart <= lane_tok_restart;
-      w1_chip_e  <= pos3_chip_e;
-      w1_chip_p  <= pos3_chip_p;
-      w1_chip_l  <= pos3_chip_l;
-      for (k = 0; k < LANES; k = k + 1) begin
-        w1_carr[k] <= pos3_carr[k];
-      end
+      w1_base    <= pos2_base;
+      w1_phase   <= pos2_phase;
+      w1_window  <= lane_window;
       w2_mask    <= w1_mask;
       w2_bank    <= w1_bank;
       w2_last    <= w1_last;
       w2_int     <= w1_int;
       w2_restart <= w1_restart;
-      w2_chip_e  <= w1_chip_e;
-      w2_chip_p  <= w1_chip_p;
-      w2_chip_l  <= w1_chip_l;
+      w2_low     <= w1_base[LOW_W-1:0];
+      w2_high_e  <= w1_high + {2'b00, lane_spacing};
+      w2_high_p  <= w1_high;
+      w2_high_l  <= w1_high - {2'b00, lane_spacing};
+      w2_phase   <= w1_phase;
+      w2_window  <= w1_window;
       w2_data    <= lane_rd_data;
-      for (k = 0; k < LANES; k = k + 1) begin
-        w2_carr[k] <= w1_carr[k];
-      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Word stage 3: carrier mixing
+  // Word stage 3: lane chips and carrier mixing
   // ---------------------------------------------------------------------------
-  wire signed [MIX_W-1:0] w2_mix_i[0:LANES-1];
-  wire signed [MIX_W-1:0] w2_mix_q[0:LANES-1];
+  wire signed [MIX_W-1:0] w2_mix_i  [0:LANES-1];
+  wire signed [MIX_W-1:0] w2_mix_q  [0:LANES-1];
+  wire        [LANES-1:0] w2_chip_e;
+  wire        [LANES-1:0] w2_chip_p;
+  wire        [LANES-1:0] w2_chip_l;
 
   generate
-    for (g = 0; g < LANES; g = g + 1) begin : g_mix
-      wire                    sign_i;
-      wire                    mag_i;
-      wire                    sign_q;
-      wire                    mag_q;
-      wire        [      1:0] quarter;
-      wire        [      1:0] row;
-      reg                     sign_a;
-      reg                     mag_a;
-      reg                     sign_b;
-      reg                     mag_b;
-      wire signed [MIX_W-1:0] mix_i;
-      wire signed [MIX_W-1:0] mix_q;
+    for (g = 0; g < LANES; g = g + 1) begin : g_lane
+      wire        [      11:0] low;
+      // Only the top bits of these sums are used
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire        [HIGH_W-1:0] high_e;
+      wire        [HIGH_W-1:0] high_p;
+      wire        [HIGH_W-1:0] high_l;
+      wire        [      15:0] carr;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire                     sign_i;
+      wire                     mag_i;
+      wire                     sign_q;
+      wire                     mag_q;
+      wire        [       1:0] quarter;
+      wire        [       1:0] row;
+      reg                      sign_a;
+      reg                      mag_a;
+      reg                      sign_b;
+      reg                      mag_b;
+      wire signed [ MIX_W-1:0] mix_i;
+      wire signed [ MIX_W-1:0] mix_q;
 
-      assign sign_i  = w2_data[4*g+3];
-      assign mag_i   = w2_data[4*g+2];
-      assign sign_q  = w2_data[4*g+1];
-      assign mag_q   = w2_data[4*g];
-      assign quarter = w2_carr[g][3:2];
-      assign row     = w2_carr[g][1:0];
+      // Shared carry out of the low bits, then the three chip indices
+      assign low          = {1'b0, w2_low} + {1'b0, code_ofs[g][LOW_W-1:0]};
+      assign high_e       = w2_high_e + {2'b00, code_ofs[g][OFS_W-1:LOW_W]} + {6'd0, low[LOW_W]};
+      assign high_p       = w2_high_p + {2'b00, code_ofs[g][OFS_W-1:LOW_W]} + {6'd0, low[LOW_W]};
+      assign high_l       = w2_high_l + {2'b00, code_ofs[g][OFS_W-1:LOW_W]} + {6'd0, low[LOW_W]};
+      assign w2_chip_e[g] = w2_window[high_e[HIGH_W-1:HIGH_W-2]];
+      assign w2_chip_p[g] = w2_window[high_p[HIGH_W-1:HIGH_W-2]];
+      assign w2_chip_l[g] = w2_window[high_l[HIGH_W-1:HIGH_W-2]];
+
+      assign carr         = w2_phase + carr_ofs[g];
+      assign sign_i       = w2_data[4*g+3];
+      assign mag_i        = w2_data[4*g+2];
+      assign sign_q       = w2_data[4*g+1];
+      assign mag_q        = w2_data[4*g];
+      assign quarter      = carr[15:14];
+      assign row          = carr[13:12];
 
       // Sample times (-j)^quarter
       always @(*) begin
@@ -523,57 +461,52 @@ module ga_trk_corr_lanes (
   end
 
   // ---------------------------------------------------------------------------
-  // Word stage 4: chip products and first tree levels
+  // Word stage 4: chip products and lane sums
   // ---------------------------------------------------------------------------
   // Accumulator order IE, QE, IP, QP, IL, QL. A term is negated as its
-  // ones' complement, and the missing ones are added as a count per chip.
-  wire signed [MIX_W-1:0] w3_term [0:ACCS-1] [0:LANES-1];
-  wire        [      4:0] w3_count[     0:2];
-
-  assign w3_count[0] = chip_count(w3_chip_e);
-  assign w3_count[1] = chip_count(w3_chip_p);
-  assign w3_count[2] = chip_count(w3_chip_l);
-  wire signed [SUM2_W-1:0] w3_quarter[0:ACCS-1][0:QUARTERS-1];
-
-  generate
-    for (g = 0; g < LANES; g = g + 1) begin : g_term
-      assign w3_term[0][g] = w3_mix_i[g] ^ {MIX_W{w3_chip_e[g]}};
-      assign w3_term[1][g] = w3_mix_q[g] ^ {MIX_W{w3_chip_e[g]}};
-      assign w3_term[2][g] = w3_mix_i[g] ^ {MIX_W{w3_chip_p[g]}};
-      assign w3_term[3][g] = w3_mix_q[g] ^ {MIX_W{w3_chip_p[g]}};
-      assign w3_term[4][g] = w3_mix_i[g] ^ {MIX_W{w3_chip_l[g]}};
-      assign w3_term[5][g] = w3_mix_q[g] ^ {MIX_W{w3_chip_l[g]}};
-    end
-  endgenerate
-
-  genvar a;
-  genvar q;
-
-  generate
-    for (a = 0; a < ACCS; a = a + 1) begin : g_tree_lo
-      for (q = 0; q < QUARTERS; q = q + 1) begin : g_quarter
-        wire signed [SUM1_W-1:0] pair_lo;
-        wire signed [SUM1_W-1:0] pair_hi;
-
-        assign pair_lo = {w3_term[a][4*q][MIX_W-1], w3_term[a][4*q]} +
-            {w3_term[a][4*q+1][MIX_W-1], w3_term[a][4*q+1]};
-        assign pair_hi = {w3_term[a][4*q+2][MIX_W-1], w3_term[a][4*q+2]} +
-            {w3_term[a][4*q+3][MIX_W-1], w3_term[a][4*q+3]};
-        assign w3_quarter[a][q] = {pair_lo[SUM1_W-1], pair_lo} + {pair_hi[SUM1_W-1], pair_hi};
+  // ones' complement plus one, and each sum is a single carry-save tree.
+  function automatic signed [SUM_W-1:0] lane_sum;
+    input [MIX_W*LANES-1:0] mix;
+    input [LANES-1:0] chip;
+    integer i;
+    reg signed [SUM_W-1:0] total;
+    reg [MIX_W-1:0] term;
+    begin
+      total = {SUM_W{1'b0}};
+      for (i = 0; i < LANES; i = i + 1) begin
+        term = mix[MIX_W*i+:MIX_W] ^ {MIX_W{chip[i]}};
+        total = total + {{(SUM_W - MIX_W) {term[MIX_W-1]}}, term} + {{(SUM_W - 1) {1'b0}}, chip[i]};
       end
+      lane_sum = total;
+    end
+  endfunction
+
+  wire        [MIX_W*LANES-1:0] w3_mix_i_all;
+  wire        [MIX_W*LANES-1:0] w3_mix_q_all;
+  wire signed [      SUM_W-1:0] w3_sum       [0:ACCS-1];
+
+  generate
+    for (g = 0; g < LANES; g = g + 1) begin : g_flat
+      assign w3_mix_i_all[MIX_W*g+:MIX_W] = w3_mix_i[g];
+      assign w3_mix_q_all[MIX_W*g+:MIX_W] = w3_mix_q[g];
     end
   endgenerate
 
-  reg                     w4_valid;
-  reg                     w4_bank;
-  reg                     w4_last;
-  reg                     w4_int;
-  reg                     w4_restart;
-  reg signed [SUM2_W-1:0] w4_quarter [0:ACCS-1] [0:QUARTERS-1];
-  reg        [       4:0] w4_count   [     0:2];
+  assign w3_sum[0] = lane_sum(w3_mix_i_all, w3_chip_e);
+  assign w3_sum[1] = lane_sum(w3_mix_q_all, w3_chip_e);
+  assign w3_sum[2] = lane_sum(w3_mix_i_all, w3_chip_p);
+  assign w3_sum[3] = lane_sum(w3_mix_q_all, w3_chip_p);
+  assign w3_sum[4] = lane_sum(w3_mix_i_all, w3_chip_l);
+  assign w3_sum[5] = lane_sum(w3_mix_q_all, w3_chip_l);
 
-  always @(posedge clk or negedge rst_n) begin : p_quarter
-    integer k;
+  reg                    w4_valid;
+  reg                    w4_bank;
+  reg                    w4_last;
+  reg                    w4_int;
+  reg                    w4_restart;
+  reg signed [SUM_W-1:0] w4_sum     [0:ACCS-1];
+
+  always @(posedge clk or negedge rst_n) begin : p_sum
     integer m;
 
     if (!rst_n) begin
@@ -583,12 +516,7 @@ module ga_trk_corr_lanes (
       w4_int     <= 1'b0;
       w4_restart <= 1'b0;
       for (m = 0; m < ACCS; m = m + 1) begin
-        for (k = 0; k < QUARTERS; k = k + 1) begin
-          w4_quarter[m][k] <= {SUM2_W{1'b0}};
-        end
-      end
-      for (k = 0; k < 3; k = k + 1) begin
-        w4_count[k] <= 5'd0;
+        w4_sum[m] <= {SUM_W{1'b0}};
       end
     end else begin
       w4_valid   <= w3_valid & ~lane_clear;
@@ -597,62 +525,7 @@ module ga_trk_corr_lanes (
       w4_int     <= w3_int;
       w4_restart <= w3_restart;
       for (m = 0; m < ACCS; m = m + 1) begin
-        for (k = 0; k < QUARTERS; k = k + 1) begin
-          w4_quarter[m][k] <= w3_quarter[m][k];
-        end
-      end
-      for (k = 0; k < 3; k = k + 1) begin
-        w4_count[k] <= w3_count[k];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Word stage 5: last tree levels
-  // ---------------------------------------------------------------------------
-  wire signed [SUM_W-1:0] w4_sum[0:ACCS-1];
-
-  generate
-    for (a = 0; a < ACCS; a = a + 1) begin : g_tree_hi
-      wire signed [SUM3_W-1:0] half_lo;
-      wire signed [SUM3_W-1:0] half_hi;
-
-      assign half_lo = {w4_quarter[a][0][SUM2_W-1], w4_quarter[a][0]} +
-          {w4_quarter[a][1][SUM2_W-1], w4_quarter[a][1]};
-      assign half_hi = {w4_quarter[a][2][SUM2_W-1], w4_quarter[a][2]} +
-          {w4_quarter[a][3][SUM2_W-1], w4_quarter[a][3]};
-      assign w4_sum[a] = {half_lo[SUM3_W-1], half_lo} + {half_hi[SUM3_W-1], half_hi} +
-          {{(SUM_W - 5) {1'b0}}, w4_count[a/2]};
-    end
-  endgenerate
-
-  reg                    w5_valid;
-  reg                    w5_bank;
-  reg                    w5_last;
-  reg                    w5_int;
-  reg                    w5_restart;
-  reg signed [SUM_W-1:0] w5_sum     [0:ACCS-1];
-
-  always @(posedge clk or negedge rst_n) begin : p_sum
-    integer m;
-
-    if (!rst_n) begin
-      w5_valid   <= 1'b0;
-      w5_bank    <= 1'b0;
-      w5_last    <= 1'b0;
-      w5_int     <= 1'b0;
-      w5_restart <= 1'b0;
-      for (m = 0; m < ACCS; m = m + 1) begin
-        w5_sum[m] <= {SUM_W{1'b0}};
-      end
-    end else begin
-      w5_valid   <= w4_valid & ~lane_clear;
-      w5_bank    <= w4_bank;
-      w5_last    <= w4_last;
-      w5_int     <= w4_int;
-      w5_restart <= w4_restart;
-      for (m = 0; m < ACCS; m = m + 1) begin
-        w5_sum[m] <= w4_sum[m];
+        w4_sum[m] <= w3_sum[m];
       end
     end
   end
@@ -661,48 +534,62 @@ module ga_trk_corr_lanes (
   // Accumulator banks
   // ---------------------------------------------------------------------------
   // Slots alternate between the banks, so one bank can be written back while
-  // the next slot runs on the other.
-  reg signed  [ACC_W-1:0] acc_bank0[0:ACCS-1];
-  reg signed  [ACC_W-1:0] acc_bank1[0:ACCS-1];
+  // the next slot runs on the other. The next slot's sums are loaded into
+  // the free bank straight from its state rows 2 to 4 (bits 63:48, 63:0 and
+  // 63:0 of the rows hold bits 15:0, 79:16 and 143:80 of the sums).
+  reg         [ACCS*ACC_W-1:0] acc_bank0;
+  reg         [ACCS*ACC_W-1:0] acc_bank1;
 
-  wire signed [ACC_W-1:0] acc_now  [0:ACCS-1];
-  wire signed [ACC_W-1:0] acc_new  [0:ACCS-1];
+  wire        [ACCS*ACC_W-1:0] acc_next;
+  wire signed [     ACC_W-1:0] acc_now   [0:ACCS-1];
+  wire signed [     ACC_W-1:0] acc_new   [0:ACCS-1];
+
+  genvar a;
 
   generate
     for (a = 0; a < ACCS; a = a + 1) begin : g_acc
-      assign acc_now[a] = w5_bank ? acc_bank1[a] : acc_bank0[a];
-      assign acc_new[a] = acc_sat_add(acc_now[a], w5_sum[a]);
+      assign acc_now[a] = w4_bank ? acc_bank1[ACC_W*a+:ACC_W] : acc_bank0[ACC_W*a+:ACC_W];
+      assign acc_new[a] = acc_sat_add(acc_now[a], w4_sum[a]);
+      assign acc_next[ACC_W*a+:ACC_W] = w4_restart ? {ACC_W{1'b0}} : acc_new[a];
       assign lane_int_data[ACC_W*a+:ACC_W] = acc_new[a];
-      assign lane_acc_rd_data[ACC_W*a+:ACC_W] = lane_acc_rd_bank ? acc_bank1[a] : acc_bank0[a];
     end
   endgenerate
 
-  always @(posedge clk or negedge rst_n) begin : p_acc
-    integer m;
+  assign lane_acc_rd_data = lane_acc_rd_bank ? acc_bank1 : acc_bank0;
 
-    if (!rst_n) begin
-      for (m = 0; m < ACCS; m = m + 1) begin
-        acc_bank0[m] <= {ACC_W{1'b0}};
-        acc_bank1[m] <= {ACC_W{1'b0}};
-      end
-    end else begin
-      for (m = 0; m < ACCS; m = m + 1) begin
-        if (lane_acc_load && !lane_acc_load_bank) begin
-          acc_bank0[m] <= lane_acc_load_data[ACC_W*m+:ACC_W];
-        end else if (w5_valid && !w5_bank) begin
-          acc_bank0[m] <= w5_restart ? {ACC_W{1'b0}} : acc_new[m];
-        end
-        if (lane_acc_load && lane_acc_load_bank) begin
-          acc_bank1[m] <= lane_acc_load_data[ACC_W*m+:ACC_W];
-        end else if (w5_valid && w5_bank) begin
-          acc_bank1[m] <= w5_restart ? {ACC_W{1'b0}} : acc_new[m];
+  // Each row is written as a whole, and a START writes zero to all three.
+  wire [ACCS*ACC_W-1:0] acc_row_data;
+  wire [ACCS*ACC_W-1:0] acc_row_sel;
+
+  assign acc_row_data = {lane_acc_wr_data, lane_acc_wr_data, lane_acc_wr_data[63:48]};
+  assign acc_row_sel = {
+    {64{lane_acc_wr_rows[2]}}, {64{lane_acc_wr_rows[1]}}, {16{lane_acc_wr_rows[0]}}
+  };
+
+  generate
+    for (a = 0; a < ACCS * ACC_W; a = a + 1) begin : g_bank
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          acc_bank0[a] <= 1'b0;
+          acc_bank1[a] <= 1'b0;
+        end else begin
+          if (acc_row_sel[a] && !lane_acc_wr_bank) begin
+            acc_bank0[a] <= acc_row_data[a];
+          end else if (w4_valid && !w4_bank) begin
+            acc_bank0[a] <= acc_next[a];
+          end
+          if (acc_row_sel[a] && lane_acc_wr_bank) begin
+            acc_bank1[a] <= acc_row_data[a];
+          end else if (w4_valid && w4_bank) begin
+            acc_bank1[a] <= acc_next[a];
+          end
         end
       end
     end
-  end
+  endgenerate
 
-  assign lane_int_valid  = w5_valid & w5_int;
-  assign lane_last_valid = w5_valid & w5_last;
-  assign lane_last_bank  = w5_bank;
+  assign lane_int_valid  = w4_valid & w4_int;
+  assign lane_last_valid = w4_valid & w4_last;
+  assign lane_last_bank  = w4_bank;
 
 endmodule

@@ -35,13 +35,18 @@ module ga_trk_corr_sva #(
     input logic            lane_tok_valid,
     input logic            lane_tok_int,
     input logic [     1:0] drained,
-    input logic            w5_valid,
-    input logic            w5_bank,
-    input logic [     5:0] w5_sum_sign,
+    input logic            sum_valid,
+    input logic            sum_bank,
+    input logic [     5:0] sum_sign,
     input logic [6*24-1:0] acc_now,
     input logic [6*24-1:0] acc_new,
     input logic [    10:0] f3_chip,
-    input logic            f3_valid
+    input logic            f3_valid,
+    input logic            slot_take,
+    input logic            slot_load,
+    input logic            carr_load,
+    input logic            w1_valid,
+    input logic            w2_valid
 );
 
   localparam int HALF_WORDS = 128;
@@ -275,12 +280,26 @@ module ga_trk_corr_sva #(
 
     a_acc_no_wrap :
     assert property (@(posedge clk) disable iff (!sva_rst_n)
-        w5_valid |-> (w5_sum_sign[a] ? new_v <= now_v : new_v >= now_v));
+        sum_valid |-> (sum_sign[a] ? new_v <= now_v : new_v >= now_v));
   end
 
   a_drained_known :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
-      w5_valid |-> !drained[w5_bank] || sva_clear);
+      sum_valid |-> !drained[sum_bank] || sva_clear);
+
+  // ---------------------------------------------------------------------------
+  // Slot constants
+  // ---------------------------------------------------------------------------
+  // The lane offsets and the spacing change only once the previous slot's
+  // words have passed the stages that use them.
+  a_take_lanes_free :
+  assert property (@(posedge clk) disable iff (!sva_rst_n) slot_take |-> !w1_valid);
+
+  a_load_lanes_free :
+  assert property (@(posedge clk) disable iff (!sva_rst_n) slot_load |-> !w1_valid && !w2_valid);
+
+  a_carr_load_free :
+  assert property (@(posedge clk) disable iff (!sva_rst_n) carr_load |-> !w2_valid);
 
 endmodule
 
@@ -316,15 +335,15 @@ bind ga_trk_corr ga_trk_corr_sva #(
     .lane_tok_valid(f3_fire),
     .lane_tok_int(f3_tok_int),
     .drained(drained),
-    .w5_valid(u_lanes.w5_valid),
-    .w5_bank(u_lanes.w5_bank),
-    .w5_sum_sign({
-      u_lanes.w5_sum[5][10],
-      u_lanes.w5_sum[4][10],
-      u_lanes.w5_sum[3][10],
-      u_lanes.w5_sum[2][10],
-      u_lanes.w5_sum[1][10],
-      u_lanes.w5_sum[0][10]
+    .sum_valid(u_lanes.w4_valid),
+    .sum_bank(u_lanes.w4_bank),
+    .sum_sign({
+      u_lanes.w4_sum[5][10],
+      u_lanes.w4_sum[4][10],
+      u_lanes.w4_sum[3][10],
+      u_lanes.w4_sum[2][10],
+      u_lanes.w4_sum[1][10],
+      u_lanes.w4_sum[0][10]
     }),
     .acc_now({
       u_lanes.acc_now[5],
@@ -336,5 +355,10 @@ bind ga_trk_corr ga_trk_corr_sva #(
     }),
     .acc_new(u_lanes.lane_int_data),
     .f3_chip(f3_chip),
-    .f3_valid(f3_valid)
+    .f3_valid(f3_valid),
+    .slot_take(pf_take),
+    .slot_load(fr_start),
+    .carr_load(u_lanes.load_carr),
+    .w1_valid(u_lanes.w1_valid),
+    .w2_valid(u_lanes.w2_valid)
 );
