@@ -107,6 +107,7 @@ pnr:
 MUTANT_UNITS ?= fe capture code fft corr_acc peak seq
 MUTANT_TRK_UNITS ?= trk_buf trk_corr trk_loop trk_regs
 MUTANT_JOBS  ?= 4
+MUTANT_TRK_JOBS ?= 6
 
 .PHONY: mutants mutants-acq mutants-trk
 mutants: mutants-acq mutants-trk
@@ -115,7 +116,7 @@ mutants-acq:
 	dv/mutants/run_mutants "$(MUTANT_UNITS)" $(MUTANT_JOBS) dv/mutants/mutants.tsv
 
 mutants-trk:
-	dv/mutants/run_mutants "$(MUTANT_TRK_UNITS)" $(MUTANT_JOBS) dv/mutants/mutants_trk.tsv
+	dv/mutants/run_mutants "$(MUTANT_TRK_UNITS)" $(MUTANT_TRK_JOBS) dv/mutants/mutants_trk.tsv
 
 # -----------------------------------------------------------------------------
 # Per-landing checks
