@@ -62,9 +62,9 @@ define trk_tb_run
 	then echo "PASS $(1) seed $(2)"; else echo "FAIL $(1) seed $(2)"; exit 1; fi
 endef
 
-TESTS += trk_single trk_multi trk_edges trk_regs
+TESTS += trk_single trk_multi trk_edges trk_regs trk_late
 
-.PHONY: test-trk_single test-trk_multi test-trk_edges test-trk_regs
+.PHONY: test-trk_single test-trk_multi test-trk_edges test-trk_regs test-trk_late
 
 test-trk_single: $(TRK_TB_BIN)
 	$(call trk_tb_run,trk_single,1105,11)
@@ -77,6 +77,9 @@ test-trk_edges: $(TRK_TB_BIN)
 
 test-trk_regs: $(TRK_TB_BIN)
 	$(call trk_tb_run,trk_regs,4404,44)
+
+test-trk_late: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_late,5505,55)
 
 # Build step alone, used by the mutant runs
 build-trk_%: $(TRK_TB_BIN)

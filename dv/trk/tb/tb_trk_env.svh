@@ -685,6 +685,10 @@ class trk_env;
     );
   endfunction
 
+  // last state report read per channel
+  longint unsigned rpt_last_state [GA_TRK_CHANNELS];
+  int              rpt_state_count[GA_TRK_CHANNELS];
+
   // The seen report is matched with the model's oldest report of its
   // channel. If that is not the oldest report of all, the FIFO order is wrong
   // and one error is counted, so a divergent channel does not take every
@@ -694,6 +698,10 @@ class trk_env;
     int              at = -1;
     rpt_pull();
     rpt_seen++;
+    if (!seen[GA_TRK_RPT_PROMPT] && seen[63:58] < GA_TRK_CHANNELS) begin
+      rpt_last_state[seen[63:58]] = seen;
+      rpt_state_count[seen[63:58]]++;
+    end
     foreach (rpt_expect[i]) begin
       if (rpt_expect[i][63:58] == seen[63:58]) begin
         at = i;

@@ -10,6 +10,7 @@ class trk_tests extends trk_env;
       "trk_multi":  test_multi();
       "trk_edges":  test_edges();
       "trk_regs":   test_regs();
+      "trk_late":   test_late();
       default:      fail_now({"unknown test ", name});
     endcase
   endtask
@@ -585,6 +586,56 @@ class trk_tests extends trk_env;
     reg_write(GA_TRK_R_CMD_ERR, 32'h0F);
   endtask
 
+  // Unmapped words at the edges of every mapped range, then the last word of
+  // each range. With the bank running the caller holds it quiet, so the
+  // model's channel state is the DUT's.
+  task regs_boundaries(bit running);
+    logic [13:0] edge_addr[12] = '{
+        14'h04C,
+        14'h07C,
+        14'h09C,
+        14'h0FC,
+        14'h180,
+        14'h1FC,
+        14'h2C0,
+        14'h0FFC,
+        14'h1600,
+        14'h3FFC,
+        14'h17E,
+        14'h15FE
+    };
+    logic [13:0] last_addr[3] = '{14'h17C, 14'h2BC, 14'h15FC};
+    logic [31:0] seen, want, mask, reset;
+    bit err;
+
+    foreach (edge_addr[i]) begin
+      check(addr_kind(edge_addr[i], mask, reset) == K_UNMAPPED, $sformatf(
+            "0x%04h is not unmapped in the testbench's map", edge_addr[i]));
+      apb_write(edge_addr[i], rng.next() | 32'h1, err);
+      check(err, $sformatf("write to unmapped 0x%04h without pslverr", edge_addr[i]));
+      apb_read(edge_addr[i], seen, err);
+      check(err, $sformatf("read of unmapped 0x%04h without pslverr", edge_addr[i]));
+      check_eq($sformatf("read of unmapped 0x%04h", edge_addr[i]), seen, 0);
+    end
+
+    foreach (last_addr[i]) begin
+      if (last_addr[i] == 14'h2BC)
+        want = running ? trk_model_status(model, GA_TRK_CHANNELS - 1) : 32'd0;
+      else if (last_addr[i] == 14'h15FC)
+        want = running ? trk_model_set_word(model, GA_TRK_CHANNELS - 1, WORDS - 1) : 32'd0;
+      else want = expect_quiet(last_addr[i]);
+      apb_read(last_addr[i], seen, err);
+      check(!err, $sformatf("read of 0x%04h gave pslverr", last_addr[i]));
+      check_eq($sformatf("last word of its range 0x%04h", last_addr[i]), seen, want);
+    end
+    if (!running) begin
+      apb_read(GA_TRK_R_LOAD, seen, err);
+      check(!err, "read of LOAD gave pslverr");
+      check_eq("LOAD with the bank never enabled", seen, 0);
+    end
+    apb_close();
+  endtask
+
   task test_regs();
     int            sig         [8];
     int            chans       [8];
@@ -606,6 +657,7 @@ class trk_tests extends trk_env;
     // reset values, then random traffic with the bank disabled
     regs_read_map();
     repeat (700) regs_random_access();
+    regs_boundaries(1'b0);
     regs_read_map();
 
     // clean set-up for the running part
@@ -712,11 +764,153 @@ class trk_tests extends trk_env;
     // back to normal reading
     run_ms(4.0);
     checkpoint("after the fill");
+    quiesce();
+    regs_boundaries(1'b1);
+    resume();
     for (int i = 0; i < 8; i++) cmd_issue(cmd_plain(GA_TRK_OP_STOP, chans[i], lead_count()));
     run_ms(1.0);
     bank_enable(1'b0);
     reg_read(GA_TRK_R_STATUS, value);
     check_eq("STATUS after disable", value[2:0], 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // trk_late: CONFIG and START too late, STOP of a LOST channel
+  // ---------------------------------------------------------------------------
+  // A sample count well before the last sample sent, so it is too late at any
+  // CMD write that follows
+  function longint late_count();
+    return longint'(fe_next) - 1 - CMD_LEAD - CMD_MARGIN - rng.range(0, SMP_PER_MS);
+  endfunction
+
+  task cmd_issue_late(cmd_t c);
+    bit err;
+    cmd_stage(c);
+    cmd_write(c.op, c.chan, err);
+    check(!err, $sformatf("late command %0d of channel %0d refused at the write", c.op, c.chan));
+    check(cmd_write_lc >= 0 && c.sample < cmd_write_lc - CMD_LEAD, $sformatf(
+          "command of channel %0d at 0x%0h is not too late (last sample 0x%0h)",
+          c.chan,
+          c.sample,
+          cmd_write_lc
+          ));
+  endtask
+
+  task check_chan(string where, int chan, logic [31:0] expected);
+    logic [31:0] value;
+    reg_read(GA_TRK_R_CHAN_STS + 14'(4 * chan), value);
+    check_eq($sformatf("%s CHAN_STATUS %0d", where, chan), value, expected);
+    check_eq($sformatf("%s CHAN_STATUS %0d against the model", where, chan), value,
+             trk_model_status(model, chan));
+  endtask
+
+  task check_running(string where, int chan);
+    logic [31:0] value;
+    reg_read(GA_TRK_R_CHAN_STS + 14'(4 * chan), value);
+    check(value[2:0] == GA_TRK_ST_PULL_IN || value[2:0] == GA_TRK_ST_TRACK, $sformatf(
+          "%s channel %0d in state %0d, not running", where, chan, value[2:0]));
+  endtask
+
+  // CMD_ERR holds LATE for the channel, then is cleared
+  task check_late_error(string where, int chan);
+    logic [31:0] value;
+    reg_read(GA_TRK_R_CMD_ERR, value);
+    check_eq({where, " CMD_ERR against the model"}, value, trk_model_cmd_err(model));
+    check_eq({where, " CMD_ERR"}, value, {18'd0, 6'(chan), 8'h08});
+    reg_read(GA_TRK_R_IRQ_STATUS, value);
+    check(value[GA_TRK_IRQ_STATE] && value[GA_TRK_IRQ_CMDERR], $sformatf(
+          "%s IRQ_STATUS 0x%02h without STATE and CMDERR", where, value));
+    reg_write(GA_TRK_R_CMD_ERR, 32'h0F);
+    reg_write(GA_TRK_R_IRQ_STATUS, 32'h3F);
+    reg_read(GA_TRK_R_CMD_ERR, value);
+    check_eq({where, " CMD_ERR after W1C"}, value, trk_model_cmd_err(model));
+  endtask
+
+  // The newest state report read for the channel, and how many were read
+  task check_state_report(string where, int chan, int count_before, logic [2:0] state,
+                          logic [1:0] reason);
+    longint unsigned r = rpt_last_state[chan];
+    check_eq({where, " state reports read"}, rpt_state_count[chan], count_before + 1);
+    check_eq({where, " state report STATE"}, r[55:53], state);
+    check_eq({where, " state report REASON"}, r[57:56], reason);
+    check_eq({where, " state report IP, QP and EPOCH"}, r[50:0], 0);
+  endtask
+
+  task test_late();
+    int            chan_late = rng.range(0, GA_TRK_CHANNELS - 1);
+    int            chan_run = (chan_late + rng.range(1, GA_TRK_CHANNELS - 1)) % GA_TRK_CHANNELS;
+    int            sig_late;
+    int            sig_run;
+    int            reports;
+    longint        sample;
+    logic   [31:0] value;
+    cmd_t          c;
+
+    cycle_limit = 4_000_000;
+    bring_up(-1);
+    gen_begin(rng.next());
+    sig_late = add_signal(rng.range(1, 16), 45.0, random_doppler(3000.0), rng.uniform(0.0, 1023.0));
+    sig_run = add_signal(rng.range(17, 32), 45.0, random_doppler(3000.0), rng.uniform(0.0, 1023.0));
+    note($sformatf("late channel %0d, running channel %0d", chan_late, chan_run));
+
+    // two channels started in time
+    reg_write(GA_TRK_R_IRQ_ENABLE, 32'h3F);
+    bank_enable(1'b1);
+    fe_mode = FE_NOMINAL;
+    run_samples(1000);
+    start_on_signal(chan_late, sig_late, lead_count(), random_doppler(40.0), rng.uniform(-0.1, 0.1),
+                    0, 0, 0, 1, sample);
+    start_on_signal(chan_run, sig_run, lead_count(), random_doppler(40.0), rng.uniform(-0.1, 0.1),
+                    0, 0, 0, 1, sample);
+    run_ms(2.0);
+    checkpoint("running");
+    check_eq("state before the late CONFIG", trk_model_status(model, chan_late) & 7,
+             GA_TRK_ST_PULL_IN);
+    check_running("before the late CONFIG", chan_late);
+    reg_write(GA_TRK_R_IRQ_STATUS, 32'h3F);
+
+    // CONFIG too late
+    reports = rpt_state_count[chan_late];
+    c = cmd_plain(GA_TRK_OP_CONFIG, chan_late, late_count());
+    c.len = 1;
+    cmd_issue_late(c);
+    run_ms(1.0);
+    checkpoint("late CONFIG");
+    check_chan("late CONFIG", chan_late, {26'd0, GA_TRK_RS_LATE, 1'b0, GA_TRK_ST_LOST});
+    check_late_error("late CONFIG", chan_late);
+    check_state_report("late CONFIG", chan_late, reports, GA_TRK_ST_LOST, GA_TRK_RS_LATE);
+    check_running("after the late CONFIG", chan_run);
+
+    // STOP of the LOST channel, with the bus stopped so the state report
+    // keeps its place among the other channel's reports
+    quiesce();
+    reports = rpt_state_count[chan_late];
+    cmd_issue(cmd_plain(GA_TRK_OP_STOP, chan_late, lead_count()));
+    wait_cycles(250);
+    check_chan("STOP of LOST", chan_late, 32'd0);
+    reg_read(GA_TRK_R_CMD_ERR, value);
+    check_eq("STOP of LOST CMD_ERR bits", value[3:0], 0);
+    check_eq("STOP of LOST CMD_ERR against the model", value, trk_model_cmd_err(model));
+    rpt_drain();
+    check_state_report("STOP of LOST", chan_late, reports, GA_TRK_ST_IDLE, GA_TRK_RS_NONE);
+    reg_write(GA_TRK_R_IRQ_STATUS, 32'h3F);
+    resume();
+
+    // START too late
+    reports = rpt_state_count[chan_late];
+    c = cmd_plain(GA_TRK_OP_START, chan_late, late_count());
+    c.carr = carrier_word(IF_HZ + random_doppler(3000.0));
+    c.code = GA_TRK_CODE_NOM;
+    c.frac = rng.next() % c.code;
+    c.g2 = g2_for_prn(rng.range(1, 32));
+    cmd_issue_late(c);
+    run_ms(1.0);
+    checkpoint("late START");
+    check_chan("late START", chan_late, {26'd0, GA_TRK_RS_LATE, 1'b0, GA_TRK_ST_IDLE});
+    check_late_error("late START", chan_late);
+    check_state_report("late START", chan_late, reports, GA_TRK_ST_IDLE, GA_TRK_RS_LATE);
+    check_running("after the late START", chan_run);
+    run_ms(2.0);
   endtask
 
 endclass
