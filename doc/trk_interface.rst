@@ -190,7 +190,8 @@ CHAN_STATUS    8        OUTSTANDING   a command of the channel has not acted
 =============  =======  ============  =========================================
 
 The integration length codes 0 to 5 select 1, 2, 4, 5, 10 and 20 ms. A
-write of ones to ``IRQ_STATUS`` or ``CMD_ERR`` clears those bits. Any write
+write of ones to ``IRQ_STATUS`` or ``CMD_ERR`` clears those bits, and
+CMD_ERR.CHANNEL keeps the channel of the last error. Any write
 to ``LOAD`` clears both of its fields. ``TIC_HI`` arms the TIC when it is
 written while CTRL.ENABLE is set, with the count in ``TIC_LO`` and
 ``TIC_HI``. A write while the bank is disabled does not arm it.
