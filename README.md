@@ -11,6 +11,8 @@ meant to share one sample bus.
 
 This is release 1.0. Every feature of the block is built, its per-landing checks pass, and its layout meets every criterion of `make pnr` at the slow and fast corners. The measured results below are those of the release RTL.
 
+The repository also holds the first companion block, a 48-channel tracking correlator bank (ga_trk, section "Tracking correlator bank" below). Its RTL is complete and matches its bit-exact model in its top-level tests, but it is not part of a release: it is over its area limit and has no layout yet (see the known issues).
+
 ## Block diagram
 
 ```
@@ -113,6 +115,49 @@ The cells per unit from `make synth-acq` are: transform engine 13,093, capture 3
 
 The layout places the eight SRAM macros in two rows along the upper and lower core edges with the logic between them (syn/macro_place.tcl). The capture RAM stays at the far end of the lower row, away from the front end. Instead, ga_capture drives every input of the capture RAM from a flop, and syn/macro_inputs.tcl moves every cell that drives exactly one SRAM input to the macro edge in front of its pin before detailed placement. Each SRAM input is then reached over a short net, whose routed load matches its placement estimate. The SDC gives hold a clock uncertainty of 0.1 ns apart from the 0.3 ns of setup, because hold is checked on one clock edge, where cycle jitter does not apply. Together these removed the fast-corner hold miss at the capture RAM of the previous layout and over a third of its hold repair cells.
 
+## Tracking correlator bank (ga_trk)
+
+ga_trk is the first companion block: 48 GPS L1 C/A tracking channels on the same sample bus and clock as the acquisition engine. Samples are written into a double-buffered block buffer of 2,048 samples, and while one block arrives the correlator runs the 48 channel slots over the previous one, 16 samples per cycle, with each channel's state in RAM between its turns. Integrations go to one shared loop engine, which computes the discriminators and filters and writes the NCO words that the correlator uses from the next block on. Its interface and design are specified in doc/trk_interface.rst and doc/trk_design.rst, and its register header is sw/include/ga_trk_regs.h. The bank is not part of release 1.0.
+
+```
+ sample bus      +------------+ 16 samples  +---------------------+
+ 2b I/Q, valid ->| ga_trk_buf |------------>| ga_trk_corr         |
+ 48b count       | 256x64 RAM |  per cycle  | 16 lanes, E/P/L     |
+                 +------------+             | channel state RAM   |
+                                            +---------------------+
+                            control rows  ^          | integrations,
+                            (words, cmd)  |          v snapshots
+ APB3 <--> +-----------------+ commands  +---------------------+
+ irq  <--- | ga_trk_regs     |---------->| ga_trk_loop         |
+           | report FIFO,    |<----------| CORDIC, divider,    |
+           | measurements    | reports,  | multiplier, states  |
+           | 256x64 RAM      | snapshots | 2 x 256x64 RAM      |
+           +-----------------+           +---------------------+
+```
+
+Features:
+
+- 48 channels, each with a 32-bit carrier NCO and phase count, a 32-bit code NCO with its own C/A generator, and early, prompt and late correlators with a spacing of 2/16 to 16/16 chip and a replica code dither against the zero-Doppler staircase.
+- Integrations of 1, 2, 4, 5, 10 or 20 ms aligned to a programmed bit phase, with 24-bit saturating sums.
+- A third-order PLL with a second-order FLL assist (four- or two-quadrant) and a carrier-aided second-order DLL on one loop engine with a 14-iteration CORDIC, a shift-subtract divider and one shared multiplier, four coefficient sets, phase and power lock detectors and the states IDLE, WAIT, PULL_IN, TRACK and LOST.
+- START, STOP and CONFIG acting at their sample count, with one outstanding command per channel and lateness judged where the correlator reads the channel's control rows.
+- A 64-entry report FIFO with drop counting, and measurement sets at a programmed TIC guarded by a sequence lock and a written vector.
+
+Measured results of the bank, each with the make target that measured it:
+
+| figure | measured | target | make target |
+|---|---|---|---|
+| reports, NCO word pairs and measurement sets equal to the bit-exact model | every one, 0 mismatches in trk_single (260,050 checks), trk_multi (45,507), trk_edges (106,813) and trk_regs (19,634) | the RTL matches the model exactly | `make test-trk_single`, `make test-trk_multi`, `make test-trk_edges`, `make test-trk_regs` |
+| worst correlator cycles of one block, 48 running channels, all first integrations and a TIC in one block (LOAD.BLOCK) | 6,642 | under 8,192 | `make test-trk_multi` |
+| worst loop engine cycles of one update (LOAD.UPDATE) | 75 | at most 128 | `make test-trk_multi` |
+| one channel at 45 dB-Hz with 100 Hz and 0.2 chip handover errors, example 1 ms sets | TRACK reached (model at 240 ms), the RTL equal to the model throughout | | `make test-trk_single` |
+| double-precision correlator sums against NumPy, 13 integrations | largest difference 1.5e-7 | | `make test-trk_numpy` |
+| standard cells of the bank, SRAM macros excluded | 52,675 | under 30,000 | `make synth-trk` |
+| worst slow-corner setup slack at 65.472 MHz, netlist before placement | +3.22 ns | no negative slack | `make synth-trk` |
+| deliberate test bugs (mutants) of the bank | 22 of 30 killed, 4 proved equivalent by eqy (T01, T18, T19, T28), 2 waived (T05, T08), 2 open (T04, T12) | every row killed or proved, at most two waived | `make mutants-trk` |
+
+The cells per unit from `make synth-trk` are: correlator 28,421, loop engine 14,836, registers 8,744, block buffer 641, reset synchronizer 3. The first complete RTL of the bank synthesized to 80,373 cells, and one rework of each large unit brought it to the figure above.
+
 ## Known issues
 
 Each line names an open item and its reason.
@@ -138,3 +183,14 @@ Each line names an open item and its reason.
 - The invariants that close the bank proof encode the current pipeline schedule of the transform engine, so a retimed engine makes the proof undecided (a failure) until they are updated.
 - The specification says a job without a usable capture ends at once with NO_CAPTURE but gives no cycle figure. `make test-top_abort_units` sees the result written 4 cycles after the push, and the tests allow up to 1,000 cycles.
 - RES_* reads reach the 4-wait-state limit of the specification when they meet a result write and a job take, which leaves no margin.
+- The tracking bank synthesizes to 52,675 standard cells against the limit of 30,000 (`make synth-trk`). One area rework of each of its correlator, loop engine and registers brought it down from 80,373. The largest remaining items are the six adder trees and the per-slot lane constants of the correlator, the flops and multiplier of the loop engine, and the coefficient sets held in flops, which cost about 4,000 cells in ga_trk_regs.
+- The tracking bank has no layout, no gate-level test, no coverage measurement and no formal proof yet. `make pnr`, `make gl`, `make coverage` and `make formal` cover the acquisition engine only, and syn/trk/config.mk holds the synthesis settings only.
+- The performance runs of the tracking bank (pull-in, steady state, fixed-point loss, dynamics and loss of signal) have not been run, so the example coefficient sets of doc/trk_design.rst section 7 are neither tuned nor judged. With trk_single at seed 1102 the channel did not reach TRACK within 900 ms at 45 dB-Hz while the RTL and the model agreed, and other seeds reached it in 120 to 420 ms.
+- No tracking bank test yet issues a command in the window where either outcome is allowed or too late, meets the CMD_BUSY refusal, drives an overrun or resets the bank in mid-traffic. The model's overrun is exact only when no queue entry is pending.
+- trk_cordic_2lsb fails and is registered as an expected failure. The CORDIC as specified (14 iterations, rounded angle table) is up to 3.6 LSB (0.02 degrees) from atan2 at full scale, against the 2 LSB the test asks. The specification gives no bound, and trk_model checks the 4 LSB that the table rounding allows.
+- trk_multi runs 48 channels, but the signal generator holds 16 signals, so 32 of the channels track PRNs with no signal present.
+- The tracking testbench writes RPT_EN, IF_WORD and the coefficient sets only while the bank is quiet, and arms the TIC only when no earlier TIC is pending, because the model processes a block when it completes and so runs up to a block ahead of the RTL.
+- ga_trk_corr.v (1,324 lines) and ga_trk_loop.v (1,659 lines) are well past the house guide of about 600 lines of logic per file and are not split.
+- Two tracking bank mutants survive with neither a kill nor a proof and are listed in dv/mutants/open.txt: T04 (the command flag on the path of a STOP of a LOST channel, which trk_late exercises without telling the copies apart) and T12 (the upper bits of the code word in the START's code integrator subtraction, where eqy could not prove equivalence).
+- The tracking model prints a warning when a sample and a CMD write land in the same cycle, because the testbench passes the count of the last sample before that cycle (interface datasheet 5.5) while the model has already taken that cycle's sample. The results are unaffected.
+- With the tracking bank's tests and mutants, `make ci` is expected to run well over half an hour (its run at landing is in the landing note). Moving the slower subsets to named targets outside CI has not been done.
