@@ -739,13 +739,24 @@ trk_edges             epochs in lane 0 and lane 15, START in the first and
                       last lane of a block, TIC on an epoch sample, CONFIG
                       of the length, bit phase and sets, STOP and restart
 trk_regs              reset values, random register traffic with read-only,
-                      W1C and unmapped addresses, COEF and TIC_PERIOD range
-                      checks, CMD field checks and refusals, the report FIFO
-                      left to fill with drops counted
+                      W1C and unmapped addresses, the unmapped words at the
+                      edge of every range, COEF and TIC_PERIOD range checks,
+                      CMD field checks and refusals, the report FIFO left to
+                      fill with drops counted
+trk_late              a CONFIG too late for a running channel (LOST, LATE),
+                      a STOP of the LOST channel (IDLE at once) and a START
+                      too late (back to IDLE, LATE), with CMD_ERR and the
+                      state reports
 ====================  ========================================================
 
 Every command of these tests is issued at least 4,096 samples ahead of
-its sample count, so the model and the bank must agree exactly. Commands
-in the window where either outcome is allowed, overrun, reset in
-mid-traffic and the performance runs are not yet tested (section 7 of
-this plan and the README's known issues).
+its sample count, or at least 4,096 samples too late, so the model and the
+bank must agree exactly. Commands in the window where either outcome is
+allowed, overrun, reset in mid-traffic and the performance runs are not
+yet tested.
+
+The deliberate test bugs of the bank are the rows of
+``dv/mutants/mutants_trk.tsv``, run by ``make mutants-trk`` against
+trk_edges, trk_late, trk_regs, trk_multi and trk_single in that order,
+with their proofs in ``dv/mutants/equivalent.txt``, their waivers in
+``dv/mutants/waivers.txt`` and the open rows in ``dv/mutants/open.txt``.
