@@ -193,4 +193,4 @@ Each line names an open item and its reason.
 - ga_trk_corr.v (1,324 lines) and ga_trk_loop.v (1,659 lines) are well past the house guide of about 600 lines of logic per file and are not split.
 - Two tracking bank mutants survive with neither a kill nor a proof and are listed in dv/mutants/open.txt: T04 (the command flag on the path of a STOP of a LOST channel, which trk_late exercises without telling the copies apart) and T12 (the upper bits of the code word in the START's code integrator subtraction, where eqy could not prove equivalence).
 - The tracking model prints a warning when a sample and a CMD write land in the same cycle, because the testbench passes the count of the last sample before that cycle (interface datasheet 5.5) while the model has already taken that cycle's sample. The results are unaffected.
-- With the tracking bank's tests and mutants, `make ci` is expected to run well over half an hour (its run at landing is in the landing note). Moving the slower subsets to named targets outside CI has not been done.
+- With the tracking bank's tests and mutants, `make ci` took 45 minutes on 8 cores (`.ci/run` on a clean clone), over the half hour it aims at. The slower subsets have not been moved to named targets outside CI.
