@@ -4,7 +4,7 @@
 
 TB_DIR      := $(BUILD)/tb
 TB_BIN      := $(TB_DIR)/obj/Vtb_ga_acq
-TB_SRCS     := dv/tb/tb_port_sva.sv dv/tb/tb_ga_acq.sv
+TB_SRCS     := dv/tb/tb_apb_sva.sv dv/tb/tb_port_sva.sv dv/tb/tb_ga_acq.sv
 TB_HDRS     := dv/tb/tb_top_common.svh dv/tb/tb_env.svh dv/tb/tb_tests.svh dv/tb/tb_tests_search.svh dv/tb/tb_tests_control.svh dv/tb/tb_tests_agree.svh dv/tb/tb_tests_loss.svh dv/model/ga_model_dpi.svh rtl/include/ga_defs.vh
 TB_RTL      := $(filter %.v,$(shell cat $(RTL_F)))
 TB_SVA      := $(wildcard dv/sva/*.sv)

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_port_sva.sv : APB3 and sample port protocol checker
+// tb_port_sva.sv : APB3 and sample port checks of ga_acq
 // =============================================================================
 
 module tb_port_sva (
@@ -21,37 +21,37 @@ module tb_port_sva (
   `include "ga_defs.vh"
 
   // ---------------------------------------------------------------------------
-  // Reference state
+  // APB3 port
   // ---------------------------------------------------------------------------
-  // The block leaves reset on the second edge that samples rst_n high, so a
-  // two-stage copy of the synchronizer tells when pready and irq may rise.
+  // Only RES_* reads may insert wait states, up to 4 of them.
   // verilog_format: off
-  logic        rst_meta;
-  logic        rst_done;
-  logic        powered;
-  logic [ 2:0] wait_count;
-  logic        count_seen;
-  logic [47:0] count_last;
-
-  wire         access   = psel && penable;
-  wire         res_addr = paddr >= GA_REG_RES_INFO && paddr <= GA_REG_RES_POP && paddr[1:0] == 2'b00;
-  wire         res_read = res_addr && !pwrite;
+  wire res_addr = paddr >= GA_REG_RES_INFO && paddr <= GA_REG_RES_POP && paddr[1:0] == 2'b00;
+  wire res_read = res_addr && !pwrite;
   // verilog_format: on
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rst_meta <= 1'b0;
-      rst_done <= 1'b0;
-    end else begin
-      rst_meta <= 1'b1;
-      rst_done <= rst_meta;
-    end
-  end
+  tb_apb_sva #(
+      .ADDR_WIDTH(12),
+      .WAIT_MAX  (4)
+  ) u_apb_sva (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .paddr  (paddr),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .pwdata (pwdata),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr),
+      .irq    (irq),
+      .slow   (res_read)
+  );
 
-  always @(posedge clk) begin
-    if (access && !pready) wait_count <= (wait_count == 3'd7) ? wait_count : wait_count + 3'd1;
-    else wait_count <= 3'd0;
-  end
+  // ---------------------------------------------------------------------------
+  // Sample port
+  // ---------------------------------------------------------------------------
+  logic        count_seen;
+  logic [47:0] count_last;
 
   always @(posedge clk) begin
     if (fe_valid) begin
@@ -60,54 +60,8 @@ module tb_port_sva (
     end
   end
 
-  // The first edge is not checked for reset outputs. A synchronizer that
-  // powers up low gives the flops behind it no reset edge in simulation, so
-  // they keep their random start value until this edge.
-  always @(posedge clk) powered <= 1'b1;
+  initial count_seen = 1'b0;
 
-  initial begin
-    count_seen = 1'b0;
-    wait_count = 3'd0;
-    powered = 1'b0;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Requester rules
-  // ---------------------------------------------------------------------------
-  a_enable_with_select :
-  assert property (@(posedge clk) penable |-> psel);
-  a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
-  a_hold_select :
-  assert property (@(posedge clk) disable iff (!rst_n) access && !pready |=> access);
-  a_hold_addr :
-  assert property (@(posedge clk) disable iff (!rst_n) access && !pready |=> $stable(paddr));
-  a_hold_write :
-  assert property (@(posedge clk) disable iff (!rst_n) access && !pready |=> $stable(pwrite));
-  a_hold_wdata :
-  assert property (@(posedge clk) disable iff (!rst_n) access && !pready && pwrite |=> $stable(
-      pwdata
-  ));
-
-  // ---------------------------------------------------------------------------
-  // Completer rules
-  // ---------------------------------------------------------------------------
-  a_error_in_access :
-  assert property (@(posedge clk) pslverr |-> access && pready);
-  a_error_read_zero :
-  assert property (@(posedge clk) access && pready && !pwrite && pslverr |-> prdata == 32'd0);
-  a_ready_first_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) access && rst_done && !res_read |-> pready);
-  a_res_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) access && !pready |-> wait_count < 3'd4);
-  a_ready_low_in_reset :
-  assert property (@(posedge clk) powered && !rst_done |-> !pready);
-  a_irq_low_in_reset :
-  assert property (@(posedge clk) powered && !rst_done |-> !irq);
-
-  // ---------------------------------------------------------------------------
-  // Sample port
-  // ---------------------------------------------------------------------------
   a_count_steps :
   assert property (@(posedge clk) fe_valid && count_seen |-> fe_count == count_last + 48'd1);
 

@@ -4,7 +4,7 @@
 
 TB4_DIR     := $(BUILD)/tb4
 TB4_BIN     := $(TB4_DIR)/obj/Vtb_ga_acq4
-TB4_SRCS    := dv/tb/tb_port_sva.sv dv/tb/tb_ga_acq4.sv
+TB4_SRCS    := dv/tb/tb_apb_sva.sv dv/tb/tb_port_sva.sv dv/tb/tb_ga_acq4.sv
 TB4_HDRS    := dv/tb/tb_top_common.svh dv/tb/tb_env.svh dv/tb/tb_tests.svh dv/tb/tb_tests_search.svh \
                dv/model/ga_model_dpi.svh dv/model/ga_model_dpi_ext.svh rtl/include/ga_defs.vh
 

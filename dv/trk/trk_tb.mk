@@ -5,7 +5,7 @@
 TRK_TB_DIR     := $(BUILD)/trk_tb
 TRK_TB_BIN     := $(TRK_TB_DIR)/obj/Vtb_ga_trk
 TRK_TB_RTL_F   := rtl/ga_trk.f
-TRK_TB_SRCS    := dv/trk/tb/tb_trk_port_sva.sv dv/trk/tb/tb_ga_trk.sv
+TRK_TB_SRCS    := dv/tb/tb_apb_sva.sv dv/trk/tb/tb_trk_port_sva.sv dv/trk/tb/tb_ga_trk.sv
 TRK_TB_HDRS    := dv/trk/tb/tb_trk_env.svh dv/trk/tb/tb_trk_tests.svh \
                   dv/trk/model/ga_trk_model_dpi.svh rtl/include/ga_trk_defs.vh
 TRK_TB_RTL     := $(filter %.v,$(shell cat $(TRK_TB_RTL_F)))
