@@ -42,8 +42,9 @@ ga_trk_buf   sample packing, block buffer RAM, block start counts, overrun
 ga_trk_corr  slot schedule, channel state RAM, lanes, code generators,
              accumulators, epochs, command sampling, TIC snapshots, dither
 ga_trk_loop  integration queue, control RAM, loop state RAM, channel
-             states, discriminators, filters, lock detectors, commands
-ga_trk_regs  APB3 slave, configuration, coefficient sets, command staging,
+             states, discriminators, filters, lock detectors, commands,
+             coefficient sets
+ga_trk_regs  APB3 slave, configuration, coefficient buffer, command staging,
              report and measurement RAM, sequence lock, interrupt
 ===========  =================================================================
 
@@ -311,16 +312,23 @@ correlator uses for the whole of block n + 1 and later blocks.
 ------------------
 
 Angles are signed 16-bit values in 2^-16 cycle. The CORDIC takes the
-24-bit IP and QP of an integration. It first rotates into the right half
-plane: if IP < 0 and QP >= 0, (x, y, z) = (QP, -IP, 16384); if IP < 0 and
-QP < 0, (x, y, z) = (-QP, IP, -16384); else (x, y, z) = (IP, QP, 0). It
-then runs 14 iterations i = 0 to 13 on 26-bit signed x and y:
+24-bit IP and QP of an integration and carries its angle z with 4 guard
+bits, in 2^-20 cycle. It first rotates into the right half plane: if
+IP < 0 and QP >= 0, (x, y, z) = (QP, -IP, 2^18); if IP < 0 and QP < 0,
+(x, y, z) = (-QP, IP, -2^18); else (x, y, z) = (IP, QP, 0). It then runs
+15 iterations i = 0 to 14 on 26-bit signed x and y:
 
    if y >= 0: x, y, z = x + (y >>> i), y - (x >>> i), z + A_i
    else:      x, y, z = x - (y >>> i), y + (x >>> i), z - A_i
 
-with A_i = round(2^16 x atan(2^-i) / 2 pi) (8192, 4836, 2555, 1297, 651,
-326, 163, 81, 41, 20, 10, 5, 3, 1). The result theta is z modulo 2^16.
+with A_i = round(2^20 x atan(2^-i) / 2 pi) (131072, 77376, 40884, 20753,
+10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10). The result is
+rounded to 16 bits, theta = ((z + 8) >>> 4) modulo 2^16. Its error
+against atan2 is bounded by the sum of the table rounding (at most
+0.47 LSB), the residual angle after the last iteration (0.64 LSB), the
+final rounding (0.5 LSB) and the shift truncation of x and y
+(30 / r x 2^16 / 2 pi LSB at a radius r), which is below 2 LSB at full
+scale (r = 2^23 - 1).
 
 The fold of an angle a into the half cycle is a - 32768 for a >= 16384,
 a + 32768 for a < -16384, else a. The discriminators are
@@ -482,8 +490,13 @@ channel's window, the lower word in bits 31:0. An APB read of a report or
 measurement word waits for the RAM port, and the loop engine's writes wait
 for an APB read in progress.
 
-The coefficient sets, the staging registers and the report enables are
-flops. The loop engine reads the fields of a set directly.
+The staging registers and the report enables are flops. The coefficient
+sets are held by the loop engine, and every COEF access goes over the
+coefficient port of 9.1. A COEF write is placed in a one-word buffer and
+completes at once, unless the buffer still holds an earlier write, in
+which case it waits until the loop engine has taken that one. A COEF read
+waits until the buffer is empty, is then sent, and completes in the cycle
+after its grant with the word.
 
 7 Example coefficient sets
 ==========================
@@ -561,8 +574,14 @@ command             regs_cmd_valid with its fields, held until a cycle with
                     loop_cmd_ready high, in which the command is taken.
 command error       loop_err_valid is a one-cycle pulse with loop_err_code
                     and loop_err_chan.
-coefficients        loop_coef_sel selects a set, and regs_coef_data returns
-                    it in the same cycle from flops.
+coefficients        regs_cf_req with regs_cf_we, regs_cf_addr (set in bits
+                    4:3, word in bits 2:0) and regs_cf_wdata in cycle t,
+                    held until a cycle with loop_cf_gnt high, in which the
+                    access is made. A granted read returns loop_cf_rdata in
+                    cycle t + 1. A write is granted only while the loop
+                    engine is between two entries or commands, so an update
+                    or command never sees two values of one word. A request
+                    is granted within 200 cycles.
 channel status      regs_st_chan selects a channel, and loop_st_data returns
                     its status word (CHAN_STATUS bits 8:0) in the same cycle.
 loop output         loop_out_valid with its fields, held until

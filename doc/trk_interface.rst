@@ -67,9 +67,18 @@ maps to one block and, within it, to one word of 16 samples and one lane.
 -------------
 
 The APB3 port follows the AMBA APB protocol specification (APB3). Every
-access completes with ``pready`` high in its first access cycle, except a
-read of ``RPT_LO``, ``RPT_HI`` or the measurement window, which can insert
-up to 6 wait states. ``pslverr`` is valid with ``pready``. Accesses must be
+access completes with ``pready`` high in its first access cycle, except
+the accesses below.
+
+* A read of ``RPT_LO``, ``RPT_HI`` or the measurement window can insert up
+  to 6 wait states.
+* A read of ``COEF`` inserts at least 2 wait states. A write of ``COEF``
+  completes at once unless an earlier ``COEF`` write has not yet been
+  applied. Either access then waits until the loop engine has applied it,
+  because the loop engine applies a ``COEF`` write only between two of its
+  updates or commands. A ``COEF`` access inserts at most 210 wait states.
+
+``pslverr`` is valid with ``pready``. Accesses must be
 32-bit and word aligned, and an address with ``paddr[1:0] != 0`` is
 unmapped. An access to an unmapped address completes with ``pslverr``, and
 a read of it returns zero.
@@ -230,6 +239,10 @@ word   bits     field       meaning
 6      15:0     PWR_THR     weak signal threshold of the filtered power / 16
 7      31:0     (none)      reads as zero
 =====  =======  ==========  ===================================================
+
+A ``COEF`` write is applied by the loop engine between two of its updates
+or commands, so an update uses one value of every word of a set, either
+the value before the write or the value after it.
 
 4 Channels
 ==========

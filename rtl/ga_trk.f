@@ -5,6 +5,7 @@ rtl/trk/ga_trk_buf.v
 rtl/trk/ga_trk_corr_code.v
 rtl/trk/ga_trk_corr_lanes.v
 rtl/trk/ga_trk_corr.v
+rtl/trk/ga_trk_loop_coef.v
 rtl/trk/ga_trk_loop_cordic.v
 rtl/trk/ga_trk_loop_div.v
 rtl/trk/ga_trk_loop_mac.v

@@ -17,10 +17,6 @@ TRK_MODEL_VFLAGS  = -I$(TRK_MODEL_DIR) -CFLAGS -I$(abspath $(TRK_MODEL_DIR)) -LD
 
 TESTS            += trk_model trk_numpy trk_cordic_2lsb
 
-# The specified CORDIC (rounded angle table, 14 iterations) is up to about
-# 4 LSB from atan2, so the 2 LSB figure fails until the specification settles it.
-TESTS_XFAIL      += trk_cordic_2lsb
-
 .PHONY: test-trk_model test-trk_numpy test-trk_cordic_2lsb
 
 # -----------------------------------------------------------------------------

@@ -43,6 +43,8 @@ localparam integer GA_TRK_INTEG_W     = 48;
 localparam integer GA_TRK_LOCK_W      = 36;
 localparam integer GA_TRK_DITHER_W    = 12;
 localparam integer GA_TRK_COEF_W      = 256;
+localparam integer GA_TRK_CF_ADDR_W   = 5;
+localparam integer GA_TRK_CF_DATA_W   = 32;
 localparam integer GA_TRK_QTYPE_W     = 3;
 localparam integer GA_TRK_QDATA_W     = 170;
 localparam integer GA_TRK_OTYPE_W     = 2;
@@ -61,11 +63,13 @@ localparam [31:0] GA_TRK_AID_MUL      = 32'd2788937;
 localparam [31:0] GA_TRK_LFSR_SEED    = 32'hACE1_2468;
 localparam [31:0] GA_TRK_LFSR_MASK    = 32'h8020_0003;
 localparam integer GA_TRK_LFSR_STEPS  = 12;
-localparam integer GA_TRK_CORDIC_ITER = 14;
+localparam integer GA_TRK_CORDIC_ITER = 15;
+localparam integer GA_TRK_CORDIC_GUARD = 4;
 localparam integer GA_TRK_CORDIC_W    = 26;
 localparam integer GA_TRK_DIV_STEPS   = 16;
 localparam integer GA_TRK_PWR_SHIFT   = 8;
 localparam integer GA_TRK_FIFO_DEPTH  = 64;
+localparam integer GA_TRK_CF_WAIT_MAX = 210;
 localparam integer GA_TRK_MEAS_BASE   = 64;
 
 // -----------------------------------------------------------------------------

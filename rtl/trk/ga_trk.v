@@ -40,91 +40,95 @@ module ga_trk #(
   // Unit interconnect
   // ---------------------------------------------------------------------------
   // Registers
-  wire                       regs_enable;
-  wire [ GA_TRK_COUNT_W-1:0] regs_tic;
-  wire [  GA_TRK_WORD_W-1:0] regs_tic_period;
-  wire                       regs_tic_arm;
-  wire [  GA_TRK_WORD_W-1:0] regs_if_word;
-  wire                       regs_cmd_valid;
-  wire [    GA_TRK_OP_W-1:0] regs_cmd_op;
-  wire [  GA_TRK_CHAN_W-1:0] regs_cmd_chan;
-  wire [ GA_TRK_COUNT_W-1:0] regs_cmd_sample;
-  wire [  GA_TRK_WORD_W-1:0] regs_cmd_carr;
-  wire [  GA_TRK_WORD_W-1:0] regs_cmd_code;
-  wire [  GA_TRK_WORD_W-1:0] regs_cmd_frac;
-  wire [     GA_TRK_G_W-1:0] regs_cmd_g2;
-  wire [   GA_TRK_LEN_W-1:0] regs_cmd_len;
-  wire [    GA_TRK_BP_W-1:0] regs_cmd_bp;
-  wire [   GA_TRK_SET_W-1:0] regs_cmd_pull;
-  wire [   GA_TRK_SET_W-1:0] regs_cmd_track;
-  wire [  GA_TRK_COEF_W-1:0] regs_coef_data;
-  wire                       regs_out_ready;
-  wire [  GA_TRK_CHAN_W-1:0] regs_st_chan;
-  wire                       regs_ram_en;
-  wire                       regs_ram_we;
-  wire [  GA_TRK_RAM_AW-1:0] regs_ram_addr;
-  wire [  GA_TRK_RAM_DW-1:0] regs_ram_wdata;
-  wire [  GA_TRK_RAM_DW-1:0] regs_ram_rdata;
+  wire                        regs_enable;
+  wire [  GA_TRK_COUNT_W-1:0] regs_tic;
+  wire [   GA_TRK_WORD_W-1:0] regs_tic_period;
+  wire                        regs_tic_arm;
+  wire [   GA_TRK_WORD_W-1:0] regs_if_word;
+  wire                        regs_cmd_valid;
+  wire [     GA_TRK_OP_W-1:0] regs_cmd_op;
+  wire [   GA_TRK_CHAN_W-1:0] regs_cmd_chan;
+  wire [  GA_TRK_COUNT_W-1:0] regs_cmd_sample;
+  wire [   GA_TRK_WORD_W-1:0] regs_cmd_carr;
+  wire [   GA_TRK_WORD_W-1:0] regs_cmd_code;
+  wire [   GA_TRK_WORD_W-1:0] regs_cmd_frac;
+  wire [      GA_TRK_G_W-1:0] regs_cmd_g2;
+  wire [    GA_TRK_LEN_W-1:0] regs_cmd_len;
+  wire [     GA_TRK_BP_W-1:0] regs_cmd_bp;
+  wire [    GA_TRK_SET_W-1:0] regs_cmd_pull;
+  wire [    GA_TRK_SET_W-1:0] regs_cmd_track;
+  wire                        regs_cf_req;
+  wire                        regs_cf_we;
+  wire [GA_TRK_CF_ADDR_W-1:0] regs_cf_addr;
+  wire [GA_TRK_CF_DATA_W-1:0] regs_cf_wdata;
+  wire                        regs_out_ready;
+  wire [   GA_TRK_CHAN_W-1:0] regs_st_chan;
+  wire                        regs_ram_en;
+  wire                        regs_ram_we;
+  wire [   GA_TRK_RAM_AW-1:0] regs_ram_addr;
+  wire [   GA_TRK_RAM_DW-1:0] regs_ram_wdata;
+  wire [   GA_TRK_RAM_DW-1:0] regs_ram_rdata;
 
   // Block buffer
-  wire                       buf_blk_valid;
-  wire                       buf_blk_half;
-  wire [ GA_TRK_COUNT_W-1:0] buf_blk_start;
-  wire                       buf_rd_gnt;
-  wire [  GA_TRK_RAM_DW-1:0] buf_rd_data;
-  wire                       buf_ovr;
-  wire                       buf_halted;
-  wire                       buf_ram_en;
-  wire                       buf_ram_we;
-  wire [  GA_TRK_RAM_AW-1:0] buf_ram_addr;
-  wire [  GA_TRK_RAM_DW-1:0] buf_ram_wdata;
-  wire [  GA_TRK_RAM_DW-1:0] buf_ram_rdata;
+  wire                        buf_blk_valid;
+  wire                        buf_blk_half;
+  wire [  GA_TRK_COUNT_W-1:0] buf_blk_start;
+  wire                        buf_rd_gnt;
+  wire [   GA_TRK_RAM_DW-1:0] buf_rd_data;
+  wire                        buf_ovr;
+  wire                        buf_halted;
+  wire                        buf_ram_en;
+  wire                        buf_ram_we;
+  wire [   GA_TRK_RAM_AW-1:0] buf_ram_addr;
+  wire [   GA_TRK_RAM_DW-1:0] buf_ram_wdata;
+  wire [   GA_TRK_RAM_DW-1:0] buf_ram_rdata;
 
   // Correlator
-  wire                       corr_busy;
-  wire                       corr_rd_req;
-  wire [  GA_TRK_RAM_AW-1:0] corr_rd_addr;
-  wire                       corr_ctl_req;
-  wire [  GA_TRK_RAM_AW-1:0] corr_ctl_addr;
-  wire                       corr_q_valid;
-  wire [ GA_TRK_QTYPE_W-1:0] corr_q_type;
-  wire [  GA_TRK_CHAN_W-1:0] corr_q_chan;
-  wire                       corr_q_cfg;
-  wire [ GA_TRK_EPOCH_W-1:0] corr_q_epoch;
-  wire [ GA_TRK_QDATA_W-1:0] corr_q_data;
-  wire                       corr_ram_en;
-  wire                       corr_ram_we;
-  wire [  GA_TRK_RAM_AW-1:0] corr_ram_addr;
-  wire [  GA_TRK_RAM_DW-1:0] corr_ram_wdata;
-  wire [  GA_TRK_RAM_DW-1:0] corr_ram_rdata;
+  wire                        corr_busy;
+  wire                        corr_rd_req;
+  wire [   GA_TRK_RAM_AW-1:0] corr_rd_addr;
+  wire                        corr_ctl_req;
+  wire [   GA_TRK_RAM_AW-1:0] corr_ctl_addr;
+  wire                        corr_q_valid;
+  wire [  GA_TRK_QTYPE_W-1:0] corr_q_type;
+  wire [   GA_TRK_CHAN_W-1:0] corr_q_chan;
+  wire                        corr_q_cfg;
+  wire [  GA_TRK_EPOCH_W-1:0] corr_q_epoch;
+  wire [  GA_TRK_QDATA_W-1:0] corr_q_data;
+  wire                        corr_ram_en;
+  wire                        corr_ram_we;
+  wire [   GA_TRK_RAM_AW-1:0] corr_ram_addr;
+  wire [   GA_TRK_RAM_DW-1:0] corr_ram_wdata;
+  wire [   GA_TRK_RAM_DW-1:0] corr_ram_rdata;
 
   // Loop engine
-  wire [       CHANNELS-1:0] loop_live;
-  wire                       loop_ctl_gnt;
-  wire [  GA_TRK_RAM_DW-1:0] loop_ctl_rdata;
-  wire                       loop_q_ready;
-  wire                       loop_cmd_ready;
-  wire                       loop_err_valid;
-  wire [    GA_TRK_OP_W-1:0] loop_err_code;
-  wire [  GA_TRK_CHAN_W-1:0] loop_err_chan;
-  wire [   GA_TRK_SET_W-1:0] loop_coef_sel;
-  wire                       loop_out_valid;
-  wire [ GA_TRK_OTYPE_W-1:0] loop_out_type;
-  wire [  GA_TRK_CHAN_W-1:0] loop_out_chan;
-  wire [   GA_TRK_ROW_W-1:0] loop_out_row;
-  wire [  GA_TRK_RAM_DW-1:0] loop_out_data;
-  wire [GA_TRK_STATUS_W-1:0] loop_st_data;
-  wire                       loop_busy;
-  wire                       loop_ctl_ram_en;
-  wire                       loop_ctl_ram_we;
-  wire [  GA_TRK_RAM_AW-1:0] loop_ctl_ram_addr;
-  wire [  GA_TRK_RAM_DW-1:0] loop_ctl_ram_wdata;
-  wire [  GA_TRK_RAM_DW-1:0] loop_ctl_ram_rdata;
-  wire                       loop_st_ram_en;
-  wire                       loop_st_ram_we;
-  wire [  GA_TRK_RAM_AW-1:0] loop_st_ram_addr;
-  wire [  GA_TRK_RAM_DW-1:0] loop_st_ram_wdata;
-  wire [  GA_TRK_RAM_DW-1:0] loop_st_ram_rdata;
+  wire [        CHANNELS-1:0] loop_live;
+  wire                        loop_ctl_gnt;
+  wire [   GA_TRK_RAM_DW-1:0] loop_ctl_rdata;
+  wire                        loop_q_ready;
+  wire                        loop_cmd_ready;
+  wire                        loop_err_valid;
+  wire [     GA_TRK_OP_W-1:0] loop_err_code;
+  wire [   GA_TRK_CHAN_W-1:0] loop_err_chan;
+  wire                        loop_cf_gnt;
+  wire [GA_TRK_CF_DATA_W-1:0] loop_cf_rdata;
+  wire                        loop_out_valid;
+  wire [  GA_TRK_OTYPE_W-1:0] loop_out_type;
+  wire [   GA_TRK_CHAN_W-1:0] loop_out_chan;
+  wire [    GA_TRK_ROW_W-1:0] loop_out_row;
+  wire [   GA_TRK_RAM_DW-1:0] loop_out_data;
+  wire [ GA_TRK_STATUS_W-1:0] loop_st_data;
+  wire                        loop_busy;
+  wire                        loop_ctl_ram_en;
+  wire                        loop_ctl_ram_we;
+  wire [   GA_TRK_RAM_AW-1:0] loop_ctl_ram_addr;
+  wire [   GA_TRK_RAM_DW-1:0] loop_ctl_ram_wdata;
+  wire [   GA_TRK_RAM_DW-1:0] loop_ctl_ram_rdata;
+  wire                        loop_st_ram_en;
+  wire                        loop_st_ram_we;
+  wire [   GA_TRK_RAM_AW-1:0] loop_st_ram_addr;
+  wire [   GA_TRK_RAM_DW-1:0] loop_st_ram_wdata;
+  wire [   GA_TRK_RAM_DW-1:0] loop_st_ram_rdata;
 
   // ---------------------------------------------------------------------------
   // Block buffer
@@ -260,8 +264,12 @@ module ga_trk #(
       .loop_err_valid    (loop_err_valid),
       .loop_err_code     (loop_err_code),
       .loop_err_chan     (loop_err_chan),
-      .loop_coef_sel     (loop_coef_sel),
-      .regs_coef_data    (regs_coef_data),
+      .regs_cf_req       (regs_cf_req),
+      .regs_cf_we        (regs_cf_we),
+      .regs_cf_addr      (regs_cf_addr),
+      .regs_cf_wdata     (regs_cf_wdata),
+      .loop_cf_gnt       (loop_cf_gnt),
+      .loop_cf_rdata     (loop_cf_rdata),
       .loop_out_valid    (loop_out_valid),
       .regs_out_ready    (regs_out_ready),
       .loop_out_type     (loop_out_type),
@@ -349,8 +357,12 @@ module ga_trk #(
       .loop_err_valid (loop_err_valid),
       .loop_err_code  (loop_err_code),
       .loop_err_chan  (loop_err_chan),
-      .loop_coef_sel  (loop_coef_sel),
-      .regs_coef_data (regs_coef_data),
+      .regs_cf_req    (regs_cf_req),
+      .regs_cf_we     (regs_cf_we),
+      .regs_cf_addr   (regs_cf_addr),
+      .regs_cf_wdata  (regs_cf_wdata),
+      .loop_cf_gnt    (loop_cf_gnt),
+      .loop_cf_rdata  (loop_cf_rdata),
       .loop_out_valid (loop_out_valid),
       .regs_out_ready (regs_out_ready),
       .loop_out_type  (loop_out_type),

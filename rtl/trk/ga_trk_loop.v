@@ -38,8 +38,12 @@ module ga_trk_loop #(
     output wire                loop_err_valid,
     output wire [         1:0] loop_err_code,
     output wire [         5:0] loop_err_chan,
-    output wire [         1:0] loop_coef_sel,
-    input  wire [       255:0] regs_coef_data,
+    input  wire                regs_cf_req,
+    input  wire                regs_cf_we,
+    input  wire [         4:0] regs_cf_addr,
+    input  wire [        31:0] regs_cf_wdata,
+    output wire                loop_cf_gnt,
+    output wire [        31:0] loop_cf_rdata,
     output wire                loop_out_valid,
     input  wire                regs_out_ready,
     output wire [         1:0] loop_out_type,
@@ -436,17 +440,31 @@ module ga_trk_loop #(
     end
   end
 
-  wire [  SLOT_W-1:0] sel_status = ch_status[sel_chan*SLOT_W+:SLOT_W];
-  wire [ STATE_W-1:0] sel_state = sel_status[2:0];
-  wire [REASON_W-1:0] sel_reason = sel_status[4:3];
-  wire                sel_outst = sel_status[5];
-  wire                sel_live = ~stopped(sel_state);
-  wire                sel_track = (sel_state == GA_TRK_ST_TRACK);
+  wire [       SLOT_W-1:0] sel_status = ch_status[sel_chan*SLOT_W+:SLOT_W];
+  wire [      STATE_W-1:0] sel_state = sel_status[2:0];
+  wire [     REASON_W-1:0] sel_reason = sel_status[4:3];
+  wire                     sel_outst = sel_status[5];
+  wire                     sel_live = ~stopped(sel_state);
+  wire                     sel_track = (sel_state == GA_TRK_ST_TRACK);
 
   // ---------------------------------------------------------------------------
   // Coefficient set fields
   // ---------------------------------------------------------------------------
-  assign loop_coef_sel = eng_coef_sel_q;
+  wire [GA_TRK_COEF_W-1:0] regs_coef_data;
+
+  ga_trk_loop_coef u_coef (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .coef_free    (eng_idle),
+      .regs_cf_req  (regs_cf_req),
+      .regs_cf_we   (regs_cf_we),
+      .regs_cf_addr (regs_cf_addr),
+      .regs_cf_wdata(regs_cf_wdata),
+      .loop_cf_gnt  (loop_cf_gnt),
+      .loop_cf_rdata(loop_cf_rdata),
+      .coef_sel     (eng_coef_sel_q),
+      .coef_data    (regs_coef_data)
+  );
 
   wire [ 4:0] coef_spacing = regs_coef_data[GA_TRK_CF_SPACING+:5];
   wire        coef_fll_2q = regs_coef_data[GA_TRK_CF_FLL_2Q];

@@ -16,9 +16,10 @@ module ga_trk_loop_cordic (
   `include "ga_trk_defs.vh"
 
   localparam integer XY_W = GA_TRK_CORDIC_W;
-  localparam integer Z_W = GA_TRK_ANGLE_W;
+  localparam integer Z_W = GA_TRK_ANGLE_W + GA_TRK_CORDIC_GUARD;
   localparam integer ITER_W = 4;
-  localparam [Z_W-1:0] QUARTER = 16'd16384;
+  localparam [Z_W-1:0] QUARTER = 20'd262144;
+  localparam [Z_W-1:0] ROUND = 20'd8;
   localparam integer LAST_ITER_I = GA_TRK_CORDIC_ITER - 1;
   localparam [ITER_W-1:0] LAST_ITER = LAST_ITER_I[ITER_W-1:0];
 
@@ -29,21 +30,22 @@ module ga_trk_loop_cordic (
     input [ITER_W-1:0] iter;
     begin
       case (iter)
-        4'd0:    angle = 16'd8192;
-        4'd1:    angle = 16'd4836;
-        4'd2:    angle = 16'd2555;
-        4'd3:    angle = 16'd1297;
-        4'd4:    angle = 16'd651;
-        4'd5:    angle = 16'd326;
-        4'd6:    angle = 16'd163;
-        4'd7:    angle = 16'd81;
-        4'd8:    angle = 16'd41;
-        4'd9:    angle = 16'd20;
-        4'd10:   angle = 16'd10;
-        4'd11:   angle = 16'd5;
-        4'd12:   angle = 16'd3;
-        4'd13:   angle = 16'd1;
-        default: angle = 16'd0;
+        4'd0:    angle = 20'd131072;
+        4'd1:    angle = 20'd77376;
+        4'd2:    angle = 20'd40884;
+        4'd3:    angle = 20'd20753;
+        4'd4:    angle = 20'd10417;
+        4'd5:    angle = 20'd5213;
+        4'd6:    angle = 20'd2607;
+        4'd7:    angle = 20'd1304;
+        4'd8:    angle = 20'd652;
+        4'd9:    angle = 20'd326;
+        4'd10:   angle = 20'd163;
+        4'd11:   angle = 20'd81;
+        4'd12:   angle = 20'd41;
+        4'd13:   angle = 20'd20;
+        4'd14:   angle = 20'd10;
+        default: angle = 20'd0;
       endcase
     end
   endfunction
@@ -107,7 +109,7 @@ module ga_trk_loop_cordic (
     if (cordic_start) begin
       cordic_x_q <= {{(XY_W - 24) {cordic_ip[23]}}, cordic_ip};
       cordic_y_q <= {{(XY_W - 24) {cordic_qp[23]}}, cordic_qp};
-      cordic_z_q <= {Z_W{1'b0}};
+      cordic_z_q <= ROUND;
     end else if (cordic_busy_q) begin
       cordic_x_q <= x_sum[XY_W:1];
       cordic_y_q <= y_sum[XY_W:1];
@@ -115,7 +117,8 @@ module ga_trk_loop_cordic (
     end
   end
 
-  assign cordic_theta = cordic_z_q;
+  // The angle starts at half an output LSB, so dropping the guard bits rounds
+  assign cordic_theta = cordic_z_q[Z_W-1:GA_TRK_CORDIC_GUARD];
   assign cordic_done  = cordic_done_q;
 
 endmodule

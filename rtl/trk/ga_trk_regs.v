@@ -5,65 +5,69 @@
 module ga_trk_regs #(
     parameter integer CHANNELS = 48
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
+    input  wire        clk,
+    input  wire        rst_n,
     // APB3
-    input  wire [ 13:0] paddr,
-    input  wire         psel,
-    input  wire         penable,
-    input  wire         pwrite,
-    input  wire [ 31:0] pwdata,
-    output wire [ 31:0] prdata,
-    output wire         pready,
-    output wire         pslverr,
-    output wire         irq,
+    input  wire [13:0] paddr,
+    input  wire        psel,
+    input  wire        penable,
+    input  wire        pwrite,
+    input  wire [31:0] pwdata,
+    output wire [31:0] prdata,
+    output wire        pready,
+    output wire        pslverr,
+    output wire        irq,
     // bank configuration
-    output wire         regs_enable,
-    output wire [ 47:0] regs_tic,
-    output wire [ 31:0] regs_tic_period,
-    output wire         regs_tic_arm,
-    output wire [ 31:0] regs_if_word,
+    output wire        regs_enable,
+    output wire [47:0] regs_tic,
+    output wire [31:0] regs_tic_period,
+    output wire        regs_tic_arm,
+    output wire [31:0] regs_if_word,
     // bank status
-    input  wire         buf_halted,
-    input  wire         buf_ovr,
-    input  wire         corr_busy,
-    input  wire         loop_busy,
+    input  wire        buf_halted,
+    input  wire        buf_ovr,
+    input  wire        corr_busy,
+    input  wire        loop_busy,
     // command
-    output wire         regs_cmd_valid,
-    input  wire         loop_cmd_ready,
-    output wire [  1:0] regs_cmd_op,
-    output wire [  5:0] regs_cmd_chan,
-    output wire [ 47:0] regs_cmd_sample,
-    output wire [ 31:0] regs_cmd_carr,
-    output wire [ 31:0] regs_cmd_code,
-    output wire [ 31:0] regs_cmd_frac,
-    output wire [  9:0] regs_cmd_g2,
-    output wire [  2:0] regs_cmd_len,
-    output wire [  4:0] regs_cmd_bp,
-    output wire [  1:0] regs_cmd_pull,
-    output wire [  1:0] regs_cmd_track,
-    input  wire         loop_err_valid,
-    input  wire [  1:0] loop_err_code,
-    input  wire [  5:0] loop_err_chan,
-    // coefficient sets
-    input  wire [  1:0] loop_coef_sel,
-    output wire [255:0] regs_coef_data,
+    output wire        regs_cmd_valid,
+    input  wire        loop_cmd_ready,
+    output wire [ 1:0] regs_cmd_op,
+    output wire [ 5:0] regs_cmd_chan,
+    output wire [47:0] regs_cmd_sample,
+    output wire [31:0] regs_cmd_carr,
+    output wire [31:0] regs_cmd_code,
+    output wire [31:0] regs_cmd_frac,
+    output wire [ 9:0] regs_cmd_g2,
+    output wire [ 2:0] regs_cmd_len,
+    output wire [ 4:0] regs_cmd_bp,
+    output wire [ 1:0] regs_cmd_pull,
+    output wire [ 1:0] regs_cmd_track,
+    input  wire        loop_err_valid,
+    input  wire [ 1:0] loop_err_code,
+    input  wire [ 5:0] loop_err_chan,
+    // coefficient port
+    output wire        regs_cf_req,
+    output wire        regs_cf_we,
+    output wire [ 4:0] regs_cf_addr,
+    output wire [31:0] regs_cf_wdata,
+    input  wire        loop_cf_gnt,
+    input  wire [31:0] loop_cf_rdata,
     // loop engine output
-    input  wire         loop_out_valid,
-    output wire         regs_out_ready,
-    input  wire [  1:0] loop_out_type,
-    input  wire [  5:0] loop_out_chan,
-    input  wire [  1:0] loop_out_row,
-    input  wire [ 63:0] loop_out_data,
+    input  wire        loop_out_valid,
+    output wire        regs_out_ready,
+    input  wire [ 1:0] loop_out_type,
+    input  wire [ 5:0] loop_out_chan,
+    input  wire [ 1:0] loop_out_row,
+    input  wire [63:0] loop_out_data,
     // channel status
-    output wire [  5:0] regs_st_chan,
-    input  wire [  8:0] loop_st_data,
+    output wire [ 5:0] regs_st_chan,
+    input  wire [ 8:0] loop_st_data,
     // report and measurement RAM
-    output wire         regs_ram_en,
-    output wire         regs_ram_we,
-    output wire [  7:0] regs_ram_addr,
-    output wire [ 63:0] regs_ram_wdata,
-    input  wire [ 63:0] regs_ram_rdata
+    output wire        regs_ram_en,
+    output wire        regs_ram_we,
+    output wire [ 7:0] regs_ram_addr,
+    output wire [63:0] regs_ram_wdata,
+    input  wire [63:0] regs_ram_rdata
 );
 
   `include "ga_trk_defs.vh"
@@ -80,9 +84,6 @@ module ga_trk_regs #(
   localparam integer SEQ_W       = 32;
   localparam integer DROP_W      = 16;
   localparam integer HI_W        = GA_TRK_COUNT_W - DATA_W;
-  localparam integer COEF_SETS   = 4;
-  localparam integer COEF_WORDS  = 8;
-  localparam integer COEF_ALL    = COEF_SETS * COEF_WORDS;
   localparam integer INDEX_W     = 5;
   localparam integer CMD_INDEX_W = 3;
   localparam integer CHAN_LAST_N = CHANNELS - 1;
@@ -198,7 +199,11 @@ module ga_trk_regs #(
   reg  [           GA_TRK_SET_W-1:0] regs_cmd_pull_q;
   reg  [           GA_TRK_SET_W-1:0] regs_cmd_track_q;
 
-  wire [   COEF_ALL*DATA_W-1:0] regs_coef_flat;
+  reg                                regs_cf_valid_q;
+  reg                                regs_cf_we_q;
+  reg  [       GA_TRK_CF_ADDR_W-1:0] regs_cf_addr_q;
+  reg  [                 DATA_W-1:0] regs_cf_data_q;
+  reg                                regs_cf_ret_q;
 
   reg  [             FIFO_PTR_W-1:0] regs_fifo_wr_q;
   reg  [             FIFO_PTR_W-1:0] regs_fifo_rd_q;
@@ -275,14 +280,22 @@ module ga_trk_regs #(
   // Access phase
   // ---------------------------------------------------------------------------
   // A read of RPT_LO, RPT_HI or MEAS takes the RAM port in its third access
-  // cycle and completes in its fourth with the RAM output. Every other
-  // access completes in its first access cycle.
+  // cycle and completes in its fourth with the RAM output. A COEF access
+  // waits while the coefficient buffer is full, and a COEF read then waits
+  // for its word. Every other access completes in its first access cycle.
+  wire [GA_TRK_SPACING_W-1:0] regs_wr_spacing = pwdata[COEF_SPACING_LSB+:GA_TRK_SPACING_W];
+  wire regs_spacing_bad = (regs_coef_word == COEF_W3) &&
+                          ((regs_wr_spacing < SPACING_MIN) || (regs_wr_spacing > SPACING_MAX));
+
   wire regs_access = regs_live_q && psel && penable;
-  wire regs_write = regs_access && pwrite;
   wire regs_ram_read = regs_access && !pwrite && regs_hit_ram;
   wire regs_rd_busy = regs_rd_s1 || regs_rd_s2 || regs_rd_s3;
   wire regs_rd_start = regs_ram_read && !regs_rd_busy;
-  wire regs_ready = regs_access && (!regs_ram_read || regs_rd_s3);
+  wire regs_coef_access = regs_access && regs_hit_coef;
+  wire regs_coef_ready = pwrite ? (!regs_cf_valid_q || regs_spacing_bad) : regs_cf_ret_q;
+  wire regs_ready = regs_access && (!regs_ram_read || regs_rd_s3) &&
+                    (!regs_coef_access || regs_coef_ready);
+  wire regs_write = regs_ready && pwrite;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,7 +310,6 @@ module ga_trk_regs #(
   // ---------------------------------------------------------------------------
   wire [GA_TRK_OP_W-1:0] regs_wr_op = pwdata[GA_TRK_OP_W-1:0];
   wire [GA_TRK_CHAN_W-1:0] regs_wr_chan = pwdata[CMD_CHAN_LSB+:GA_TRK_CHAN_W];
-  wire [GA_TRK_SPACING_W-1:0] regs_wr_spacing = pwdata[COEF_SPACING_LSB+:GA_TRK_SPACING_W];
 
   wire regs_cmd_fields_bad = (regs_wr_op == GA_TRK_OP_NONE) || (regs_wr_chan > CHAN_LAST) ||
                              (regs_stage_len_q > LEN_MAX) || (regs_stage_bp_q > BP_MAX);
@@ -312,8 +324,6 @@ module ga_trk_regs #(
   wire regs_cmd_issue = regs_cmd_try && !regs_cmd_refuse;
   wire regs_cmd_reject = regs_cmd_try && regs_cmd_refuse;
 
-  wire regs_spacing_bad = (regs_coef_word == COEF_W3) &&
-                          ((regs_wr_spacing < SPACING_MIN) || (regs_wr_spacing > SPACING_MAX));
   wire regs_period_bad = (pwdata[DATA_W-1:TIC_PERIOD_LSB] == {(DATA_W - TIC_PERIOD_LSB) {1'b0}}) &&
                          (pwdata[TIC_PERIOD_LSB-1:0] != {TIC_PERIOD_LSB{1'b0}});
 
@@ -428,59 +438,33 @@ module ga_trk_regs #(
   end
 
   // ---------------------------------------------------------------------------
-  // Coefficient sets
+  // Coefficient buffer
   // ---------------------------------------------------------------------------
-  // Bits outside the fields are never loaded, so synthesis removes them.
+  // The sets are held by the loop engine. A COEF write is buffered and
+  // completes at once, and the loop engine applies it between two of its
+  // entries. A read is sent once the buffer is empty and completes in the
+  // cycle after its grant with the word.
   wire regs_coef_write = regs_write && regs_hit_coef && !regs_spacing_bad;
-  wire [COEF_ALL-1:0] regs_coef_hit;
-  wire [COEF_ALL*DATA_W-1:0] regs_coef_terms;
+  wire regs_coef_read_start = regs_coef_access && !pwrite && !regs_cf_valid_q && !regs_cf_ret_q;
+  wire [DATA_W-1:0] regs_coef_mask = COEF_MASK[regs_coef_word*DATA_W+:DATA_W];
 
-  genvar set, word;
-  generate
-    for (set = 0; set < COEF_SETS; set = set + 1) begin : g_set
-      for (word = 0; word < COEF_WORDS; word = word + 1) begin : g_word
-        localparam integer INDEX = set * COEF_WORDS + word;
-        localparam [INDEX_W-1:0] HIT_INDEX = INDEX[INDEX_W-1:0];
-        localparam [DATA_W-1:0] MASK = COEF_MASK[word*DATA_W+:DATA_W];
-        reg [DATA_W-1:0] regs_coef_q;
-
-        assign regs_coef_hit[INDEX] = (regs_index == HIT_INDEX);
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            regs_coef_q <= {DATA_W{1'b0}};
-          end else if (regs_coef_write && regs_coef_hit[INDEX]) begin
-            regs_coef_q <= pwdata & MASK;
-          end
-        end
-
-        assign regs_coef_flat[INDEX*DATA_W+:DATA_W] = regs_coef_q;
-        assign regs_coef_terms[INDEX*DATA_W+:DATA_W] = regs_coef_q & {DATA_W{regs_coef_hit[INDEX]}};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_cf_valid_q <= 1'b0;
+      regs_cf_we_q    <= 1'b0;
+      regs_cf_addr_q  <= {GA_TRK_CF_ADDR_W{1'b0}};
+      regs_cf_data_q  <= {DATA_W{1'b0}};
+      regs_cf_ret_q   <= 1'b0;
+    end else begin
+      regs_cf_ret_q <= regs_cf_valid_q && loop_cf_gnt && !regs_cf_we_q;
+      if (regs_coef_write || regs_coef_read_start) begin
+        regs_cf_valid_q <= 1'b1;
+        regs_cf_we_q    <= pwrite;
+        regs_cf_addr_q  <= paddr[6:2];
+        regs_cf_data_q  <= pwdata & regs_coef_mask;
+      end else if (loop_cf_gnt) begin
+        regs_cf_valid_q <= 1'b0;
       end
-    end
-  endgenerate
-
-  // Read back as an AND-OR of the words, one select per word
-  reg [DATA_W-1:0] regs_coef_rd;
-  integer term;
-
-  always @(*) begin
-    regs_coef_rd = {DATA_W{1'b0}};
-    for (term = 0; term < COEF_ALL; term = term + 1) begin
-      regs_coef_rd = regs_coef_rd | regs_coef_terms[term*DATA_W+:DATA_W];
-    end
-  end
-
-  // The loop engine's set, selected by a one-hot decode of loop_coef_sel
-  reg [GA_TRK_COEF_W-1:0] regs_coef_sel_data;
-  integer sel;
-
-  always @(*) begin
-    regs_coef_sel_data = {GA_TRK_COEF_W{1'b0}};
-    for (sel = 0; sel < COEF_SETS; sel = sel + 1) begin
-      regs_coef_sel_data = regs_coef_sel_data |
-          (regs_coef_flat[sel*GA_TRK_COEF_W+:GA_TRK_COEF_W] &
-           {GA_TRK_COEF_W{loop_coef_sel == sel[GA_TRK_SET_W-1:0]}});
     end
   end
 
@@ -787,7 +771,7 @@ module ga_trk_regs #(
 
   wire [DATA_W-1:0] regs_rdata = ({DATA_W{regs_page_low}} & regs_low_rd) |
                                  ({DATA_W{regs_page_cmd}} & regs_cmd_rd) |
-                                 ({DATA_W{regs_hit_coef}} & regs_coef_rd) |
+                                 ({DATA_W{regs_hit_coef}} & loop_cf_rdata) |
                                  ({DATA_W{regs_hit_sts}} &
                                   {{(DATA_W - GA_TRK_STATUS_W) {1'b0}}, regs_status}) |
                                  ({DATA_W{regs_hit_meas}} & regs_ram_word);
@@ -819,7 +803,10 @@ module ga_trk_regs #(
   assign regs_cmd_pull   = regs_cmd_pull_q;
   assign regs_cmd_track  = regs_cmd_track_q;
 
-  assign regs_coef_data  = regs_coef_sel_data;
+  assign regs_cf_req     = regs_cf_valid_q;
+  assign regs_cf_we      = regs_cf_we_q;
+  assign regs_cf_addr    = regs_cf_addr_q;
+  assign regs_cf_wdata   = regs_cf_data_q;
   assign regs_out_ready  = !regs_hold;
   assign regs_st_chan    = paddr[12] ? regs_meas_chan : regs_sts_chan;
 

@@ -161,8 +161,9 @@ struct trk_model {
 static int  mix_i[16][16], mix_q[16][16];
 static int  tables_ready;
 static const int carr_table[16] = {7, 6, 5, 3, 0, -3, -5, -6, -7, -6, -5, -3, 0, 3, 5, 6};
-static const int cordic_angle[14] = {8192, 4836, 2555, 1297, 651, 326, 163,
-                                     81,   41,   20,   10,   5,   3,   1};
+/* CORDIC angles in 2^-20 cycle, 4 guard bits below the 16-bit angle */
+static const int cordic_angle[15] = {131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
+                                     652,    326,   163,   81,    41,    20,   10};
 
 static int sample_value(int two_bits)
 {
@@ -299,18 +300,18 @@ int trk_cordic(int32_t ip, int32_t qp)
   if (ip < 0 && qp >= 0) {
     x = qp;
     y = -ip;
-    z = 16384;
+    z = 1 << 18;
   } else if (ip < 0) {
     x = -qp;
     y = ip;
-    z = -16384;
+    z = -(1 << 18);
   } else {
     x = ip;
     y = qp;
     z = 0;
   }
 
-  for (i = 0; i < 14; i++) {
+  for (i = 0; i < 15; i++) {
     if (y >= 0) {
       nx = x + (y >> i);
       ny = y - (x >> i);
@@ -323,7 +324,9 @@ int trk_cordic(int32_t ip, int32_t qp)
     x = nx;
     y = ny;
   }
-  return sext16(z);
+
+  /* round off the guard bits; the offset keeps the shift on a positive value */
+  return sext16((z + 8 + (1 << 24)) >> 4);
 }
 
 int trk_fold(int a)

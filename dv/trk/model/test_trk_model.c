@@ -157,25 +157,25 @@ static void test_gold(void)
 /* =============================================================================
  * CORDIC, divider, LFSR
  * ============================================================================= */
-/* The rounded angle table and the 14th residual bound the error of the
-   specified CORDIC at about 4 LSB, above the 2 LSB asked of it, so the
-   check uses the derived bound and reports the worst case against 2 LSB. */
+/* The rounded angle table, the residual after the 15th iteration and the
+   final rounding bound the error of the specified CORDIC; the shift
+   truncation of x and y adds a term that shrinks with the radius. */
 static void test_cordic(void)
 {
   double radii[] = {4096.0, 20000.0, 300000.0, 8388607.0};
   double table_err = 0.0, worst_full = 0.0;
   int    r, n, i, bad = 0;
 
-  for (i = 0; i < 14; i++) {
-    static const int angle[14] = {8192, 4836, 2555, 1297, 651, 326, 163,
-                                  81,   41,   20,   10,   5,   3,   1};
-    table_err += fabs(angle[i] - 65536.0 * atan(ldexp(1.0, -i)) / TWO_PI);
+  for (i = 0; i < 15; i++) {
+    static const int angle[15] = {131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
+                                  652,    326,   163,   81,    41,    20,   10};
+    table_err += fabs(angle[i] - 1048576.0 * atan(ldexp(1.0, -i)) / TWO_PI) / 16.0;
   }
-  table_err += 65536.0 * atan(ldexp(1.0, -13)) / TWO_PI;
+  table_err += 65536.0 * atan(ldexp(1.0, -14)) / TWO_PI + 0.5;
 
   for (r = 0; r < 4; r++) {
     /* shift truncation: at most 2 LSB of x or y lost per iteration */
-    double bound = table_err + 28.0 / radii[r] * 65536.0 / TWO_PI, worst = 0.0;
+    double bound = table_err + 30.0 / radii[r] * 65536.0 / TWO_PI, worst = 0.0;
     for (n = 0; n < 65536; n += 3) {
       double  ang = (n + 0.37) / 65536.0 * TWO_PI;
       int32_t ip  = (int32_t)lround(radii[r] * cos(ang));
@@ -192,7 +192,7 @@ static void test_cordic(void)
       worst_full = worst;
   }
 
-  CHECK(abs(trk_cordic(8388607, 8388607) - 8192) <= 4, "CORDIC at 45 deg gives %d",
+  CHECK(abs(trk_cordic(8388607, 8388607) - 8192) <= 2, "CORDIC at 45 deg gives %d",
         trk_cordic(8388607, 8388607));
   CHECK(trk_cordic(0, 0) == 0 || abs(trk_cordic(0, 0)) < 65536, "CORDIC at zero");
   CHECK(trk_fold(16384) == -16384 && trk_fold(-16385) == 16383 && trk_fold(100) == 100,
@@ -202,8 +202,7 @@ static void test_cordic(void)
   (void)bad;
 }
 
-/* The 2 LSB figure asked of the CORDIC, kept as its own known failure: the
-   specified table and iteration count do not reach it at any radius. */
+/* The 2 LSB figure asked of the CORDIC at full scale */
 static int cordic_2lsb(void)
 {
   long over = 0, total = 0;

@@ -36,8 +36,11 @@ module ga_trk_regs_sva #(
     input logic [         1:0] regs_cmd_track,
     input logic                loop_err_valid,
     input logic [         1:0] loop_err_code,
-    input logic [         1:0] loop_coef_sel,
-    input logic [       255:0] regs_coef_data,
+    input logic                regs_cf_req,
+    input logic                regs_cf_we,
+    input logic [         4:0] regs_cf_addr,
+    input logic [        31:0] regs_cf_wdata,
+    input logic                loop_cf_gnt,
     input logic                loop_out_valid,
     input logic                regs_out_ready,
     input logic [         1:0] loop_out_type,
@@ -60,7 +63,6 @@ module ga_trk_regs_sva #(
     input logic [         5:0] regs_irq_status_q,
     input logic [         5:0] regs_irq_enable_q,
     input logic [         3:0] regs_err_q,
-    input logic [      1023:0] regs_coef_flat,
     input logic                corr_busy,
     input logic                loop_busy,
     input logic [        15:0] regs_block_max_q,
@@ -121,6 +123,9 @@ module ga_trk_regs_sva #(
   function automatic logic sva_may_wait(logic [13:0] addr);
     return addr == R_RPT_LO || addr == R_RPT_HI || sva_is_meas(addr);
   endfunction
+
+  // A COEF access can wait for the loop engine
+  localparam int CF_WAIT_MAX = 210;
 
   // ---------------------------------------------------------------------------
   // APB shadow state
@@ -207,8 +212,10 @@ module ga_trk_regs_sva #(
   // Values of the previous cycle
   // ---------------------------------------------------------------------------
   // Kept in flops, so the properties below need no sampled-value functions.
-  logic [1023:0] sva_coef_last;
   logic          sva_coef_bad_last;
+  logic          sva_cf_req_last;
+  logic          sva_cf_held_last;
+  logic [  37:0] sva_cf_last;
   logic          sva_tic_hi_last;
   logic [  31:0] sva_seq_last;
   logic          sva_out_stall_last;
@@ -229,7 +236,9 @@ module ga_trk_regs_sva #(
   end
 
   always_ff @(posedge clk) begin
-    sva_coef_last <= regs_coef_flat;
+    sva_cf_req_last  <= regs_cf_req;
+    sva_cf_held_last <= regs_cf_req && !loop_cf_gnt;
+    sva_cf_last      <= {regs_cf_we, regs_cf_addr, regs_cf_wdata};
     sva_seq_last  <= regs_seq_q;
     sva_out_last  <= sva_out_fields;
   end
@@ -247,10 +256,14 @@ module ga_trk_regs_sva #(
   // because its setup phase fell in reset.
   a_wait_allowed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sva_access && !pready && sva_live |-> !pwrite && sva_may_wait_a);
+      sva_access && !pready && sva_live |-> (!pwrite && sva_may_wait_a) || sva_is_coef(paddr));
 
   a_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) sva_stall <= WAIT_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sva_access && !sva_is_coef(paddr) |-> sva_stall <= WAIT_MAX);
+
+  a_coef_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_stall <= CF_WAIT_MAX);
 
   a_unmapped_error :
   assert property (@(posedge clk) disable iff (!rst_n) sva_done && !sva_mapped_a |-> pslverr);
@@ -280,11 +293,14 @@ module ga_trk_regs_sva #(
 
   a_coef_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sva_coef_bad_last |-> regs_coef_flat == sva_coef_last);
+      sva_coef_bad_last |-> !(regs_cf_req && regs_cf_we && !sva_cf_req_last));
 
-  a_coef_select :
+  a_coef_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_coef_data == regs_coef_flat[256*int'(loop_coef_sel)+:256]);
+      sva_cf_held_last |-> regs_cf_req && {regs_cf_we, regs_cf_addr, regs_cf_wdata} == sva_cf_last);
+
+  a_coef_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_cf_gnt |-> regs_cf_req);
 
   // Through reset, so these two carry no disable clause
   a_ready_in_reset :
@@ -779,8 +795,11 @@ bind ga_trk_regs ga_trk_regs_sva #(
     .regs_cmd_track   (regs_cmd_track),
     .loop_err_valid   (loop_err_valid),
     .loop_err_code    (loop_err_code),
-    .loop_coef_sel    (loop_coef_sel),
-    .regs_coef_data   (regs_coef_data),
+    .regs_cf_req      (regs_cf_req),
+    .regs_cf_we       (regs_cf_we),
+    .regs_cf_addr     (regs_cf_addr),
+    .regs_cf_wdata    (regs_cf_wdata),
+    .loop_cf_gnt      (loop_cf_gnt),
     .loop_out_valid   (loop_out_valid),
     .regs_out_ready   (regs_out_ready),
     .loop_out_type    (loop_out_type),
@@ -803,7 +822,6 @@ bind ga_trk_regs ga_trk_regs_sva #(
     .regs_irq_status_q(regs_irq_status_q),
     .regs_irq_enable_q(regs_irq_enable_q),
     .regs_err_q       (regs_err_q),
-    .regs_coef_flat   (regs_coef_flat),
     .corr_busy        (corr_busy),
     .loop_busy        (loop_busy),
     .regs_block_max_q (regs_block_max_q),

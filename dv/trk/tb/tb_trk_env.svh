@@ -14,8 +14,9 @@ localparam real    TWO_32         = 4294967296.0;
 localparam integer SMP_PER_MS     = 16368;
 localparam integer CMD_LEAD       = 4096;
 localparam integer CMD_MARGIN     = 768;
-localparam integer APB_WAIT_LIMIT = 64;
+localparam integer APB_WAIT_LIMIT = 256;
 localparam integer SLOW_WAIT_MAX  = 6;
+localparam integer COEF_WAIT_MAX  = 210;
 localparam integer QUIET_CYCLES   = 20000;
 localparam integer BUSY_LIMIT     = 400;
 localparam integer WORDS          = 8;
@@ -357,6 +358,10 @@ class trk_env;
         (addr >= GA_TRK_R_MEAS && addr < 14'h1600 && addr[1:0] == 2'b00);
   endfunction
 
+  function bit is_coef(logic [13:0] addr);
+    return addr >= GA_TRK_R_COEF && addr < 14'h180 && addr[1:0] == 2'b00;
+  endfunction
+
   // A transfer ends on the edge after its last access cycle. The requester
   // returns just before that edge and leaves the bus driven, so the next
   // transfer can follow with no idle cycle. Anything that waits on the clock
@@ -417,6 +422,9 @@ class trk_env;
 
     if (!write && is_slow_read(addr))
       check(waits <= SLOW_WAIT_MAX, $sformatf("read of 0x%04h took %0d wait states", addr, waits));
+    else if (is_coef(addr))
+      check(waits <= COEF_WAIT_MAX && (write || waits >= 2),
+            $sformatf("COEF access to 0x%04h took %0d wait states", addr, waits));
     else check(waits == 0, $sformatf("access to 0x%04h took %0d wait states", addr, waits));
   endtask
 

@@ -27,11 +27,12 @@ module tb_trk_port_sva (
   // two-stage copy of the synchronizer tells when pready and irq may rise.
   // verilog_format: off
   localparam integer SLOW_WAIT_MAX = 6;
+  localparam integer COEF_WAIT_MAX = GA_TRK_CF_WAIT_MAX;
 
   logic        rst_meta;
   logic        rst_done;
   logic        powered;
-  logic [ 3:0] wait_count;
+  logic [ 7:0] wait_count;
   logic        count_seen;
   logic [47:0] count_last;
 
@@ -39,6 +40,7 @@ module tb_trk_port_sva (
   wire         meas_addr = paddr >= GA_TRK_R_MEAS && paddr < 14'h1600;
   wire         slow_addr = paddr == GA_TRK_R_RPT_LO || paddr == GA_TRK_R_RPT_HI || meas_addr;
   wire         slow_read = slow_addr && paddr[1:0] == 2'b00 && !pwrite;
+  wire         coef_addr = paddr >= GA_TRK_R_COEF && paddr < 14'h180 && paddr[1:0] == 2'b00;
   // verilog_format: on
 
   always @(posedge clk or negedge rst_n) begin
@@ -52,8 +54,8 @@ module tb_trk_port_sva (
   end
 
   always @(posedge clk) begin
-    if (access && !pready) wait_count <= (wait_count == 4'd15) ? wait_count : wait_count + 4'd1;
-    else wait_count <= 4'd0;
+    if (access && !pready) wait_count <= (wait_count == 8'd255) ? wait_count : wait_count + 8'd1;
+    else wait_count <= 8'd0;
   end
 
   always @(posedge clk) begin
@@ -70,7 +72,7 @@ module tb_trk_port_sva (
 
   initial begin
     count_seen = 1'b0;
-    wait_count = 4'd0;
+    wait_count = 8'd0;
     powered = 1'b0;
   end
 
@@ -100,9 +102,14 @@ module tb_trk_port_sva (
   a_error_read_zero :
   assert property (@(posedge clk) access && pready && !pwrite && pslverr |-> prdata == 32'd0);
   a_ready_first_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) access && rst_done && !slow_read |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && rst_done && !slow_read && !coef_addr |-> pready);
   a_slow_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) access && !pready |-> wait_count < SLOW_WAIT_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && !pready && !coef_addr |-> wait_count < SLOW_WAIT_MAX);
+  a_coef_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && !pready && coef_addr |-> wait_count < COEF_WAIT_MAX);
   a_ready_low_in_reset :
   assert property (@(posedge clk) powered && !rst_done |-> !pready);
   a_irq_low_in_reset :
