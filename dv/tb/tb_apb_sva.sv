@@ -3,8 +3,7 @@
 // =============================================================================
 
 module tb_apb_sva #(
-    parameter integer ADDR_WIDTH = 12,
-    parameter integer WAIT_MAX   = 4
+    parameter integer ADDR_WIDTH = 12
 ) (
     input wire                  clk,
     input wire                  rst_n,
@@ -17,7 +16,8 @@ module tb_apb_sva #(
     input wire                  pready,
     input wire                  pslverr,
     input wire                  irq,
-    input wire                  slow
+    input wire                  slow,
+    input wire [           7:0] wait_limit
 );
 
   // ---------------------------------------------------------------------------
@@ -87,7 +87,7 @@ module tb_apb_sva #(
   a_ready_first_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) access && rst_done && !slow |-> pready);
   a_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) access && !pready |-> wait_count < WAIT_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n) access && !pready |-> wait_count < wait_limit);
   a_ready_low_in_reset :
   assert property (@(posedge clk) powered && !rst_done |-> !pready);
   a_irq_low_in_reset :

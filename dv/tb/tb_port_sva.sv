@@ -30,21 +30,21 @@ module tb_port_sva (
   // verilog_format: on
 
   tb_apb_sva #(
-      .ADDR_WIDTH(12),
-      .WAIT_MAX  (4)
+      .ADDR_WIDTH(12)
   ) u_apb_sva (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .paddr  (paddr),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .pwdata (pwdata),
-      .prdata (prdata),
-      .pready (pready),
-      .pslverr(pslverr),
-      .irq    (irq),
-      .slow   (res_read)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .paddr     (paddr),
+      .psel      (psel),
+      .penable   (penable),
+      .pwrite    (pwrite),
+      .pwdata    (pwdata),
+      .prdata    (prdata),
+      .pready    (pready),
+      .pslverr   (pslverr),
+      .irq       (irq),
+      .slow      (res_read),
+      .wait_limit(8'd4)
   );
 
   // ---------------------------------------------------------------------------
