@@ -86,6 +86,18 @@ uint32_t   trk_mdl_cmd_err(trk_model *m);
 int        trk_mdl_blocks(trk_model *m);
 int        trk_mdl_int_pop(trk_model *m, int *chan, int *epoch, double sums[6]);
 
+/* Register writes while channels run: save at a quiet point, mark the write
+   under test, hand over what the DUT did by the next quiet point, resolve. */
+void        trk_mdl_save(trk_model *m);
+void        trk_mdl_mark(trk_model *m);
+void        trk_mdl_seen_words(trk_model *m, int chan, uint32_t carr, uint32_t code);
+void        trk_mdl_seen_report(trk_model *m, uint64_t report_word);
+void        trk_mdl_seen_status(trk_model *m, int chan, uint32_t value);
+void        trk_mdl_seen_set(trk_model *m, uint32_t seq, uint64_t written);
+void        trk_mdl_seen_set_word(trk_model *m, int chan, int word, uint32_t value);
+int         trk_mdl_resolve(trk_model *m, int *tried, int *matched);
+const char *trk_mdl_timing_note(trk_model *m);
+
 /* Slot trace of one channel: the words and dither the correlator used for
    every block in which the channel was processed. */
 typedef struct {
@@ -133,7 +145,7 @@ int trk_code_cycle(uint32_t *chip, uint32_t *frac, uint32_t code_word);
    bit_offset_ms ms (nominal chip rate), then every 20 periods. */
 typedef struct trk_siggen trk_siggen;
 
-#define TRK_SIG_MAX 16
+#define TRK_SIG_MAX TRK_CHANNELS
 
 trk_siggen *trk_gen_new(uint64_t seed, double if_hz);
 void        trk_gen_free(trk_siggen *g);

@@ -11,6 +11,7 @@ class trk_tests extends trk_env;
       "trk_edges":  test_edges();
       "trk_regs":   test_regs();
       "trk_late":   test_late();
+      "trk_traffic": test_traffic();
       default:      fail_now({"unknown test ", name});
     endcase
   endtask
@@ -107,50 +108,90 @@ class trk_tests extends trk_env;
   endtask
 
   // ---------------------------------------------------------------------------
-  // trk_multi: every channel at once, then every epoch in one TIC block
+  // trk_multi: every channel to TRACK, then every epoch in one TIC block
   // ---------------------------------------------------------------------------
-  // The generator holds 16 signals, so the other channels run on PRNs with
-  // no signal, which the bank processes in the same way.
+  // Channels 0 to 31 track PRNs 1 to 32. Channels 32 to 47 are second
+  // channels on the signals of channels 0 to 15, with the spacings 12 and 4
+  // of sets 2 and 3 in place of 16 and 8. The example sets are not tuned, so
+  // the lock test is eased (COS_THR 100, pull-in LOCK_N 5) and every channel
+  // reaches TRACK in about 200 ms instead of 600 ms. The loop gains are kept.
+  localparam integer MULTI_SIGNALS  = 32;
+  localparam integer MULTI_TRACK_MS = 400;
+
+  task multi_sets();
+    for (int s = 0; s < 4; s++) begin
+      coef_t k = coef_example(s % 2);
+      k.cos_thr = 100;
+      if (s % 2 == 0) k.lock_n = 5;
+      if (s >= 2) k.spacing = s == 2 ? 12 : 4;
+      coef_write(s, k);
+    end
+  endtask
+
+  task multi_start(int chan, int sig, longint min_count, real dopp_err, real code_err,
+                   output longint sample);
+    bit second = chan >= MULTI_SIGNALS;
+    start_on_signal(chan, sig, min_count, dopp_err, code_err, 0, 0, second ? 2 : 0,
+                    second ? 3 : 1, sample);
+  endtask
+
   task test_multi();
-    int     prn     [GA_TRK_CHANNELS];
     real    doppler [GA_TRK_CHANNELS];
     int     sig_of  [GA_TRK_CHANNELS];
+    bit     reached [GA_TRK_CHANNELS];
+    int     count;
+    int     in_track;
+    real    ms = 0.0;
     longint sample;
     longint block_b;
     longint tic;
     int     state;
 
-    cycle_limit = 12_000_000;
+    cycle_limit = 60_000_000;
     bring_up(-1);
+    multi_sets();
     meas_all();
 
-    // PRNs 1 to 32, then 1 to 16 again at another Doppler
-    for (int c = 0; c < GA_TRK_CHANNELS; c++) begin
-      prn[c] = c % 32 + 1;
-      doppler[c] = c < 32 ? random_doppler(4500.0) :
-          doppler[c-32] + random_sign() * rng.uniform(800.0, 2500.0);
-      sig_of[c] = -1;
-    end
-
-    // first phase: 16 signals, random code phases
+    // first phase: 32 signals at random code phases, every channel to TRACK
     gen_begin(rng.next());
-    for (int c = 0; c < 12; c++)
-      sig_of[c] = add_signal(prn[c], rng.uniform(42.0, 48.0), doppler[c], rng.uniform(0.0, 1023.0));
-    for (int c = 32; c < 36; c++)
-      sig_of[c] = add_signal(prn[c], rng.uniform(42.0, 48.0), doppler[c], rng.uniform(0.0, 1023.0));
+    for (int c = 0; c < MULTI_SIGNALS; c++) begin
+      doppler[c] = random_doppler(4500.0);
+      sig_of[c] = add_signal(c + 1, rng.uniform(47.0, 51.0), doppler[c], rng.uniform(0.0, 1023.0));
+    end
+    for (int c = MULTI_SIGNALS; c < GA_TRK_CHANNELS; c++) sig_of[c] = sig_of[c-MULTI_SIGNALS];
 
     bank_enable(1'b1);
     fe_mode = FE_BURST;
     run_samples(500);
-    tic_arm(longint'(fe_next) + SMP_PER_MS + rng.range(0, 4095), 2 * SMP_PER_MS);
+    tic_arm(longint'(fe_next) + SMP_PER_MS + rng.range(0, 4095), 20 * SMP_PER_MS);
     for (int c = 0; c < GA_TRK_CHANNELS; c++) begin
-      if (sig_of[c] >= 0)
-        start_on_signal(c, sig_of[c], lead_count(), random_doppler(50.0), rng.uniform(-0.15, 0.15),
-                        0, 0, 0, 1, sample);
-      else start_blind(c, prn[c], doppler[c], lead_count() + rng.range(0, SMP_PER_MS), 0, 0, 1);
+      multi_start(c, sig_of[c], lead_count(), random_doppler(50.0), rng.uniform(-0.15, 0.15),
+                  sample);
+      reached[c] = 1'b0;
     end
     run_ms(14.0);
     checkpoint("all running");
+
+    count = 0;
+    while (count < GA_TRK_CHANNELS && ms < MULTI_TRACK_MS) begin
+      run_ms(10.0);
+      ms += 10.0;
+      count = 0;
+      for (int c = 0; c < GA_TRK_CHANNELS; c++) begin
+        if ((trk_model_status(model, c) & 7) == GA_TRK_ST_TRACK) reached[c] = 1'b1;
+        count += int'(reached[c]);
+      end
+    end
+    note($sformatf("%0d of %0d channels reached TRACK in the model by %.0f ms", count,
+                   GA_TRK_CHANNELS, ms));
+    checkpoint("tracking");
+    in_track = 0;
+    for (int c = 0; c < GA_TRK_CHANNELS; c++) begin
+      channel_state(c, state);
+      check(reached[c], $sformatf("channel %0d never reached TRACK", c));
+      in_track += int'(state == GA_TRK_ST_TRACK);
+    end
+    note($sformatf("%0d channels in TRACK at the checkpoint", in_track));
 
     // every channel stopped
     for (int c = 0; c < GA_TRK_CHANNELS; c++)
@@ -171,25 +212,22 @@ class trk_tests extends trk_env;
     note($sformatf("second phase: starts in block at 0x%0h, TIC at 0x%0h", block_b, tic));
     begin
       longint target[GA_TRK_CHANNELS];
-      for (int c = 0; c < GA_TRK_CHANNELS; c++) begin
+      for (int c = 0; c < MULTI_SIGNALS; c++) begin
         target[c]  = block_b + rng.range(80, 1967);
-        sig_of[c]  = -1;
         doppler[c] = random_doppler(4500.0);
+        sig_of[c]  = add_signal(c + 1, 45.0, doppler[c], code_phase_for(doppler[c], target[c]));
       end
-      for (int c = 0; c < 16; c++) begin
-        int k = 3 * c;
-        sig_of[k] = add_signal(prn[k], 45.0, doppler[k], code_phase_for(doppler[k], target[k]));
+      for (int c = MULTI_SIGNALS; c < GA_TRK_CHANNELS; c++) begin
+        target[c] = target[c-MULTI_SIGNALS];
+        sig_of[c] = sig_of[c-MULTI_SIGNALS];
       end
       tic_arm(tic, SMP_PER_MS);
       resume();
       fe_mode = FE_NOMINAL;
       for (int c = 0; c < GA_TRK_CHANNELS; c++) begin
-        if (sig_of[c] >= 0) begin
-          start_on_signal(c, sig_of[c], target[c] - 8, random_doppler(30.0), 0.0, 0, 0, 0, 1,
-                          sample);
-          check(sample >= block_b && sample < block_b + 2048, $sformatf(
-                "channel %0d start 0x%0h outside the block at 0x%0h", c, sample, block_b));
-        end else start_blind(c, prn[c], doppler[c], target[c], 0, 0, 1);
+        multi_start(c, sig_of[c], target[c] - 8, random_doppler(30.0), 0.0, sample);
+        check(sample >= block_b && sample < block_b + 2048, $sformatf(
+              "channel %0d start 0x%0h outside the block at 0x%0h", c, sample, block_b));
       end
     end
     run_ms(6.0);
@@ -912,5 +950,7 @@ class trk_tests extends trk_env;
     check_running("after the late START", chan_run);
     run_ms(2.0);
   endtask
+
+  `include "tb_trk_tests_traffic.svh"
 
 endclass
