@@ -7,6 +7,7 @@ TRK_TB_BIN     := $(TRK_TB_DIR)/obj/Vtb_ga_trk
 TRK_TB_RTL_F   := rtl/ga_trk.f
 TRK_TB_SRCS    := dv/tb/tb_apb_sva.sv dv/trk/tb/tb_trk_port_sva.sv dv/trk/tb/tb_ga_trk.sv
 TRK_TB_HDRS    := dv/trk/tb/tb_trk_env.svh dv/trk/tb/tb_trk_tests.svh \
+                  dv/trk/tb/tb_trk_tests_traffic.svh \
                   dv/trk/model/ga_trk_model_dpi.svh rtl/include/ga_trk_defs.vh
 TRK_TB_RTL     := $(filter %.v,$(shell cat $(TRK_TB_RTL_F)))
 TRK_TB_SVA     := $(wildcard dv/trk/sva/*.sv)
@@ -62,9 +63,9 @@ define trk_tb_run
 	then echo "PASS $(1) seed $(2)"; else echo "FAIL $(1) seed $(2)"; exit 1; fi
 endef
 
-TESTS += trk_single trk_multi trk_edges trk_regs trk_late
+TESTS += trk_single trk_multi trk_edges trk_regs trk_late trk_traffic
 
-.PHONY: test-trk_single test-trk_multi test-trk_edges test-trk_regs test-trk_late
+.PHONY: test-trk_single test-trk_multi test-trk_edges test-trk_regs test-trk_late test-trk_traffic
 
 test-trk_single: $(TRK_TB_BIN)
 	$(call trk_tb_run,trk_single,1105,11)
@@ -80,6 +81,9 @@ test-trk_regs: $(TRK_TB_BIN)
 
 test-trk_late: $(TRK_TB_BIN)
 	$(call trk_tb_run,trk_late,5505,55)
+
+test-trk_traffic: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_traffic,6606,66)
 
 # Build step alone, used by the mutant runs
 build-trk_%: $(TRK_TB_BIN)

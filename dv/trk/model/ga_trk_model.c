@@ -69,6 +69,12 @@ static void fifo_free(fifo *f)
 /* =============================================================================
  * State
  * ============================================================================= */
+struct trk_model;
+static void timed_update(struct trk_model *m);
+static void timed_block(struct trk_model *m, uint64_t start);
+static void timed_sample(struct trk_model *m, int fe_i, int fe_q, uint64_t count);
+static void timing_free(struct trk_model *m);
+
 typedef struct {
   int      chan;
   uint32_t carr, code;
@@ -125,6 +131,8 @@ typedef struct {
   int8_t   chip_val[TRK_CODE_LEN + 8];
 } trk_chan;
 
+typedef struct trk_timing trk_timing;
+
 struct trk_model {
   int exact;
 
@@ -155,6 +163,17 @@ struct trk_model {
   int          trace_chan;
   trk_trace_fn trace_fn;
   void        *trace_ctx;
+
+  /* register writes while channels run */
+  uint64_t    rpt_en;
+  long        int_count;
+  long        blk_int[4];
+  uint64_t    blk_first[4];
+  trk_timing *timing;
+  int         mark;
+  int         trig_kind, trig_block, trig_last_block, trig_done, trig_bad;
+  long        trig_int;
+  uint32_t    trig_addr, trig_data;
 };
 
 /* mixing products per 4-bit sample code and table index */
@@ -504,6 +523,8 @@ static void report(trk_model *m, int chan, int prompt, int change, int ip, int q
       ((uint64_t)((uint32_t)epoch & 0x7ffffu) << 32) | ((uint64_t)(change & 1) << 51) |
       ((uint64_t)(prompt & 1) << 52) | ((uint64_t)(ch->state & 7) << 53) |
       ((uint64_t)(ch->reason & 3) << 56) | ((uint64_t)(chan & 63) << 58);
+  if (prompt && !change && !((m->rpt_en >> chan) & 1u))
+    return;
   fifo_push(&m->reports, &r);
   if (change)
     m->irq_status |= 1u << 2;
@@ -704,6 +725,7 @@ static void loop_int(trk_model *m, int chan, int config, int32_t epoch, const in
   coef_set  cs;
   int       phase_ok, power_fail, change, ip, qp;
 
+  timed_update(m);
   if (!is_running(ch->state))
     return;
   cs = coef_get(m, set_in_use(ch));
@@ -1222,6 +1244,7 @@ static void process_block(trk_model *m)
   uint64_t B       = m->blk_start;
   int      tic_blk = 0, c, i;
 
+  timed_block(m, B);
   if (m->overrun_req) {
     m->overrun_req = 0;
     overrun(m);
@@ -1357,7 +1380,7 @@ static int mapped(uint32_t addr)
          (addr >= TRK_R_MEAS && addr < TRK_R_MEAS + 32 * TRK_CHANNELS);
 }
 
-int trk_mdl_write(trk_model *m, uint32_t addr, uint32_t data, int64_t last_count)
+static int write_reg(trk_model *m, uint32_t addr, uint32_t data, int64_t last_count)
 {
   static const uint32_t coef_mask[8] = {0xffffffffu, 0xffffffffu, 0xffffffffu, 0x711fffffu,
                                         0x3fffffffu, 0xffffff1fu, 0x0000ffffu, 0u};
@@ -1420,6 +1443,12 @@ int trk_mdl_write(trk_model *m, uint32_t addr, uint32_t data, int64_t last_count
   case TRK_R_CMD_ERR:
     m->cmd_err &= ~(data & 0xfu);
     break;
+  case TRK_R_RPT_EN_LO:
+    m->rpt_en = (m->rpt_en & ~0xffffffffull) | data;
+    break;
+  case TRK_R_RPT_EN_HI:
+    m->rpt_en = (m->rpt_en & 0xffffffffull) | ((uint64_t)(data & 0xffffu) << 32);
+    break;
   case TRK_R_CMD_SMP_LO:
     m->smp_lo = data;
     break;
@@ -1451,6 +1480,8 @@ int trk_mdl_write(trk_model *m, uint32_t addr, uint32_t data, int64_t last_count
  * ============================================================================= */
 void trk_mdl_sample(trk_model *m, int fe_i, int fe_q, uint64_t count)
 {
+  if (m->timing)
+    timed_sample(m, fe_i, fe_q, count);
   if (!m->enable || m->halted)
     return;
   if (m->fill == 0)
@@ -1483,6 +1514,7 @@ trk_model *trk_mdl_new(int exact)
   fifo_init(&m->ints, sizeof(int_rec));
   m->cmd_code   = TRK_CODE_NOM;
   m->trace_chan = -1;
+  m->rpt_en     = (1ull << TRK_CHANNELS) - 1u;
   for (s = 0; s < 4; s++)
     m->coef[s][3] = 0;
   bank_clear(m);
@@ -1493,6 +1525,7 @@ void trk_mdl_free(trk_model *m)
 {
   if (!m)
     return;
+  timing_free(m);
   fifo_free(&m->reports);
   fifo_free(&m->words);
   fifo_free(&m->sets);
@@ -1573,4 +1606,538 @@ void trk_mdl_trace(trk_model *m, int chan, trk_trace_fn fn, void *ctx)
   m->trace_chan = chan;
   m->trace_fn   = fn;
   m->trace_ctx  = ctx;
+}
+
+/* =============================================================================
+ * Register writes while channels run
+ * ============================================================================= */
+/* The model processes a block when its last sample arrives, while the loop
+   engine can still be working on the two blocks before it. A write of
+   IF_WORD, RPT_EN or COEF can therefore land between any two updates of those
+   blocks (interface datasheet 3.4), and a TIC_HI write before or after the
+   TIC check of the block that ended with the last sample. The testbench saves
+   the model at a quiet point and marks the write under test. At the next quiet
+   point it hands over what the DUT did, every allowed placement of the write
+   is replayed from the saved state, and one of them must match exactly. */
+enum { TIMED_NONE = 0, TIMED_UPDATE, TIMED_BLOCK };
+
+/* A COEF write is applied within 200 cycles, so within 200 samples at most */
+#define COEF_APPLY_SAMPLES 256
+
+typedef struct {
+  int      write, fe_i, fe_q;
+  uint32_t addr, data;
+  int64_t  last;
+  uint64_t count;
+} rec_event;
+
+struct trk_timing {
+  trk_model  base;
+  rec_event *ev;
+  size_t     n, cap;
+
+  /* write under test */
+  int      kind, marked, block_free, last_block, next_block;
+  size_t   at;
+  long     k_lo, k_hi;
+  uint32_t addr, data;
+
+  /* what the DUT did */
+  words_rec *words;
+  size_t     n_words, cap_words;
+  uint64_t  *reports;
+  size_t     n_reports, cap_reports;
+  uint32_t   status[TRK_CHANNELS], cmd_err, seq;
+  uint64_t   written;
+  uint32_t   set_word[TRK_CHANNELS][8];
+};
+
+static char timing_note[512];
+
+static void *grow(void *buf, size_t *cap, size_t n, size_t elem)
+{
+  void *p;
+
+  if (n < *cap)
+    return buf;
+  *cap = *cap ? 2 * *cap : 1024;
+  p    = realloc(buf, *cap * elem);
+  if (!p) {
+    fprintf(stderr, "ga_trk_model: out of memory\n");
+    exit(2);
+  }
+  return p;
+}
+
+static int timed_reg(uint32_t addr)
+{
+  return addr == TRK_R_IF_WORD || addr == TRK_R_RPT_EN_LO || addr == TRK_R_RPT_EN_HI ||
+         addr == TRK_R_TIC_HI || (addr >= TRK_R_COEF && addr < TRK_R_COEF + 0x80);
+}
+
+static void timing_release(trk_timing *t)
+{
+  if (!t)
+    return;
+  free(t->ev);
+  free(t->words);
+  free(t->reports);
+  free(t);
+}
+
+static void timing_free(trk_model *m)
+{
+  timing_release(m->timing);
+  m->timing = NULL;
+}
+
+static void timed_fire(trk_model *m)
+{
+  m->trig_done = 1;
+  write_reg(m, m->trig_addr, m->trig_data, -1);
+}
+
+static void timed_update(trk_model *m)
+{
+  if (m->trig_kind == TIMED_UPDATE && !m->trig_done && m->int_count == m->trig_int) {
+    if (m->blocks > m->trig_last_block)
+      m->trig_bad = 1;
+    timed_fire(m);
+  }
+  m->int_count++;
+}
+
+static void timed_block(trk_model *m, uint64_t start)
+{
+  int b = m->blocks;
+
+  if (m->trig_kind == TIMED_BLOCK && !m->trig_done && b == m->trig_block)
+    timed_fire(m);
+  m->blk_int[b & 3]   = m->int_count;
+  m->blk_first[b & 3] = start;
+}
+
+static void timed_sample(trk_model *m, int fe_i, int fe_q, uint64_t count)
+{
+  trk_timing *t = m->timing;
+  rec_event  *e;
+
+  t->ev = (rec_event *)grow(t->ev, &t->cap, t->n, sizeof(rec_event));
+  e     = &t->ev[t->n++];
+  memset(e, 0, sizeof(*e));
+  e->fe_i  = fe_i;
+  e->fe_q  = fe_q;
+  e->count = count;
+}
+
+/* Range of the write under test. nb is the block of the sample after the
+   last one before the write, which is always handed over after the write. */
+static void timed_mark(trk_model *m, trk_timing *t, uint32_t addr, uint32_t data,
+                       int64_t last_count)
+{
+  int      first = t->base.blocks, cur = m->blocks, nb, b;
+  uint64_t end;
+
+  t->marked = 1;
+  t->at     = t->n - 1;
+  t->addr   = addr;
+  t->data   = data;
+
+  nb = cur;
+  if (last_count >= 0 && m->last_accepted > last_count && m->fill == 0 && cur > first)
+    nb = cur - 1;
+  t->next_block = nb;
+
+  if (addr == TRK_R_TIC_HI) {
+    t->kind       = TIMED_BLOCK;
+    t->block_free = 0;
+    if (last_count >= 0 && nb - 1 >= first) {
+      end           = m->blk_first[(nb - 1) & 3] + TRK_BLOCK - 1;
+      t->block_free = end + 1 >= (uint64_t)last_count;
+    }
+    return;
+  }
+
+  t->kind       = TIMED_UPDATE;
+  t->last_block = nb - 1;
+  b             = nb - 2 < first ? first : nb - 2;
+  t->k_lo       = b < cur ? m->blk_int[b & 3] : m->int_count;
+  t->k_hi       = nb < cur ? m->blk_int[nb & 3] : m->int_count;
+  if (last_count < 0)
+    t->k_lo = t->k_hi;
+
+  if (addr >= TRK_R_COEF && last_count >= 0) {
+    if (nb < cur)
+      end = m->blk_first[nb & 3] + TRK_BLOCK - 1;
+    else if (m->fill > 0)
+      end = m->blk_start + TRK_BLOCK - 1;
+    else
+      end = (uint64_t)last_count + TRK_BLOCK;
+    if (end <= (uint64_t)last_count + COEF_APPLY_SAMPLES)
+      t->last_block = nb;
+  }
+}
+
+int trk_mdl_write(trk_model *m, uint32_t addr, uint32_t data, int64_t last_count)
+{
+  trk_timing *t = m->timing;
+  uint32_t    a = addr & 0x3fffu;
+
+  if (t) {
+    rec_event *e;
+    t->ev = (rec_event *)grow(t->ev, &t->cap, t->n, sizeof(rec_event));
+    e     = &t->ev[t->n++];
+    memset(e, 0, sizeof(*e));
+    e->write = 1;
+    e->addr  = a;
+    e->data  = data;
+    e->last  = last_count;
+    if (m->mark && !t->marked && timed_reg(a) && mapped(a)) {
+      m->mark = 0;
+      timed_mark(m, t, a, data, last_count);
+    }
+  }
+  return write_reg(m, addr, data, last_count);
+}
+
+void trk_mdl_save(trk_model *m)
+{
+  trk_timing *t;
+
+  timing_free(m);
+  t = (trk_timing *)calloc(1, sizeof(*t));
+  if (!t) {
+    fprintf(stderr, "ga_trk_model: out of memory\n");
+    exit(2);
+  }
+  t->base          = *m;
+  t->base.timing   = NULL;
+  t->base.trace_fn = NULL;
+  fifo_init(&t->base.reports, sizeof(uint64_t));
+  fifo_init(&t->base.words, sizeof(words_rec));
+  fifo_init(&t->base.sets, sizeof(set_rec));
+  fifo_init(&t->base.ints, sizeof(int_rec));
+  m->timing = t;
+  m->mark   = 0;
+}
+
+void trk_mdl_mark(trk_model *m)
+{
+  m->mark = 1;
+}
+
+/* -----------------------------------------------------------------------------
+ * What the DUT did
+ * ----------------------------------------------------------------------------- */
+void trk_mdl_seen_words(trk_model *m, int chan, uint32_t carr, uint32_t code)
+{
+  trk_timing *t = m->timing;
+
+  if (!t)
+    return;
+  t->words = (words_rec *)grow(t->words, &t->cap_words, t->n_words, sizeof(words_rec));
+  t->words[t->n_words].chan = chan;
+  t->words[t->n_words].carr = carr;
+  t->words[t->n_words].code = code;
+  t->n_words++;
+}
+
+void trk_mdl_seen_report(trk_model *m, uint64_t report_word)
+{
+  trk_timing *t = m->timing;
+
+  if (!t)
+    return;
+  t->reports = (uint64_t *)grow(t->reports, &t->cap_reports, t->n_reports, sizeof(uint64_t));
+  t->reports[t->n_reports++] = report_word;
+}
+
+void trk_mdl_seen_status(trk_model *m, int chan, uint32_t value)
+{
+  if (!m->timing)
+    return;
+  if (chan < 0)
+    m->timing->cmd_err = value;
+  else if (chan < TRK_CHANNELS)
+    m->timing->status[chan] = value;
+}
+
+void trk_mdl_seen_set(trk_model *m, uint32_t seq, uint64_t written)
+{
+  if (!m->timing)
+    return;
+  m->timing->seq     = seq;
+  m->timing->written = written;
+}
+
+void trk_mdl_seen_set_word(trk_model *m, int chan, int word, uint32_t value)
+{
+  if (m->timing && chan >= 0 && chan < TRK_CHANNELS && word >= 0 && word < 8)
+    m->timing->set_word[chan][word] = value;
+}
+
+/* -----------------------------------------------------------------------------
+ * Replay and choice
+ * ----------------------------------------------------------------------------- */
+static trk_model *replay(const trk_timing *t, long k, int block)
+{
+  trk_model *r = (trk_model *)malloc(sizeof(*r));
+  size_t     i;
+
+  if (!r) {
+    fprintf(stderr, "ga_trk_model: out of memory\n");
+    exit(2);
+  }
+  *r = t->base;
+  fifo_init(&r->reports, sizeof(uint64_t));
+  fifo_init(&r->words, sizeof(words_rec));
+  fifo_init(&r->sets, sizeof(set_rec));
+  fifo_init(&r->ints, sizeof(int_rec));
+  r->trig_kind       = t->marked ? t->kind : TIMED_NONE;
+  r->trig_int        = k;
+  r->trig_block      = block;
+  r->trig_last_block = t->last_block;
+  r->trig_done       = 0;
+  r->trig_bad        = 0;
+  r->trig_addr       = t->addr;
+  r->trig_data       = t->data;
+
+  for (i = 0; i < t->n; i++) {
+    const rec_event *e = &t->ev[i];
+    if (!e->write) {
+      trk_mdl_sample(r, e->fe_i, e->fe_q, e->count);
+    } else if (!t->marked || i != t->at) {
+      write_reg(r, e->addr, e->data, -1);
+    } else if (!r->trig_done) {
+      if (t->kind == TIMED_UPDATE && r->int_count < k)
+        continue;
+      if (t->kind == TIMED_UPDATE && r->int_count > k)
+        r->trig_bad = 1;
+      timed_fire(r);
+    }
+  }
+  if (t->marked && !r->trig_done)
+    r->trig_bad = 1;
+  r->trig_kind = TIMED_NONE;
+  return r;
+}
+
+static void replay_free(trk_model *r)
+{
+  fifo_free(&r->reports);
+  fifo_free(&r->words);
+  fifo_free(&r->sets);
+  fifo_free(&r->ints);
+  free(r);
+}
+
+/* Compares a replay with the DUT; the first difference goes into why. */
+static int replay_check(const trk_timing *t, trk_model *r, char *why, size_t len)
+{
+  words_rec w;
+  uint64_t  rep;
+  size_t    n = 0;
+  int       c, k;
+
+  {
+    size_t     pos[TRK_CHANNELS];
+    words_rec *made  = NULL;
+    size_t     cap   = 0;
+    size_t     count = 0;
+    memset(pos, 0, sizeof(pos));
+    while (fifo_pop(&r->words, &w)) {
+      made          = (words_rec *)grow(made, &cap, count, sizeof(words_rec));
+      made[count++] = w;
+    }
+    for (c = 0; c < TRK_CHANNELS; c++) {
+      size_t a = 0, b = 0;
+      for (;;) {
+        while (a < count && made[a].chan != c)
+          a++;
+        while (b < t->n_words && t->words[b].chan != c)
+          b++;
+        if (a == count && b == t->n_words)
+          break;
+        if (a == count || b == t->n_words || made[a].carr != t->words[b].carr ||
+            made[a].code != t->words[b].code) {
+          snprintf(why, len, "channel %d NCO word pair %zu: model %s 0x%08x 0x%08x, DUT %s 0x%08x 0x%08x",
+                   c, pos[c], a == count ? "none" : "", a == count ? 0 : made[a].carr,
+                   a == count ? 0 : made[a].code, b == t->n_words ? "none" : "",
+                   b == t->n_words ? 0 : t->words[b].carr, b == t->n_words ? 0 : t->words[b].code);
+          free(made);
+          return 0;
+        }
+        pos[c]++;
+        a++;
+        b++;
+      }
+    }
+    free(made);
+  }
+
+  while (fifo_pop(&r->reports, &rep)) {
+    if (n >= t->n_reports || rep != t->reports[n]) {
+      snprintf(why, len, "report %zu: model 0x%016llx, DUT 0x%016llx", n, (unsigned long long)rep,
+               n < t->n_reports ? (unsigned long long)t->reports[n] : 0ull);
+      return 0;
+    }
+    n++;
+  }
+  if (n != t->n_reports) {
+    snprintf(why, len, "DUT made %zu reports, model %zu", t->n_reports, n);
+    return 0;
+  }
+
+  for (c = 0; c < TRK_CHANNELS; c++)
+    if (trk_mdl_status(r, c) != t->status[c]) {
+      snprintf(why, len, "CHAN_STATUS %d: model 0x%03x, DUT 0x%03x", c, trk_mdl_status(r, c),
+               t->status[c]);
+      return 0;
+    }
+  if (r->cmd_err != t->cmd_err) {
+    snprintf(why, len, "CMD_ERR: model 0x%x, DUT 0x%x", r->cmd_err, t->cmd_err);
+    return 0;
+  }
+
+  while (fifo_pop(&r->sets, &r->last_set))
+    ;
+  if (r->seq != t->seq) {
+    snprintf(why, len, "SEQ: model %u, DUT %u", r->seq, t->seq);
+    return 0;
+  }
+  if (t->seq != t->base.seq) {
+    if (r->last_set.written != t->written) {
+      snprintf(why, len, "written vector: model 0x%012llx, DUT 0x%012llx",
+               (unsigned long long)r->last_set.written, (unsigned long long)t->written);
+      return 0;
+    }
+    for (c = 0; c < TRK_CHANNELS; c++)
+      for (k = 0; k < 8; k++) {
+        uint32_t want = r->last_set.word[c][k];
+        if (!((t->written >> c) & 1u))
+          want = k == 1 ? (uint32_t)(r->ch[c].state & 7) << 16 : 0u;
+        if (want != t->set_word[c][k]) {
+          snprintf(why, len, "set %u channel %d word %d: model 0x%08x, DUT 0x%08x", t->seq, c, k,
+                   want, t->set_word[c][k]);
+          return 0;
+        }
+      }
+  }
+  return 1;
+}
+
+static void install(trk_model *m, trk_model *r)
+{
+  fifo         q[4];
+  int          chan = m->trace_chan;
+  trk_trace_fn fn   = m->trace_fn;
+  void        *ctx  = m->trace_ctx;
+  int          i;
+
+  q[0] = m->reports;
+  q[1] = m->words;
+  q[2] = m->sets;
+  q[3] = m->ints;
+  for (i = 0; i < 4; i++)
+    q[i].head = q[i].count = 0;
+  fifo_free(&r->reports);
+  fifo_free(&r->words);
+  fifo_free(&r->sets);
+  fifo_free(&r->ints);
+
+  *m            = *r;
+  m->reports    = q[0];
+  m->words      = q[1];
+  m->sets       = q[2];
+  m->ints       = q[3];
+  m->trace_chan = chan;
+  m->trace_fn   = fn;
+  m->trace_ctx  = ctx;
+  m->timing     = NULL;
+  m->mark       = 0;
+  free(r);
+}
+
+/* Every allowed placement of the marked write is replayed. The installed
+   state is the first match, or the placement the model used if none
+   matches, so that the test can go on. Returns the number of matches. */
+int trk_mdl_resolve(trk_model *m, int *tried, int *matched)
+{
+  trk_timing *t = m->timing;
+  trk_model  *keep = NULL, *natural = NULL;
+  char        why[256] = "", natural_why[256] = "";
+  long        k, k_first, k_last;
+  int         b, b_first, b_last, chosen = -1, index = 0;
+
+  *tried   = 0;
+  *matched = 0;
+  if (!t) {
+    snprintf(timing_note, sizeof(timing_note), "no saved state");
+    return 0;
+  }
+  m->timing = NULL;
+
+  k_first = k_last = 0;
+  b_first = b_last = -1;
+  if (t->marked && t->kind == TIMED_UPDATE) {
+    k_first = t->k_lo;
+    k_last  = t->k_hi + (t->last_block == t->next_block ? 64 : 0);
+  } else if (t->marked) {
+    b_first = t->block_free ? t->next_block - 1 : t->next_block;
+    b_last  = t->next_block;
+  }
+
+  for (k = k_first; k <= k_last; k++)
+    for (b = b_first; b <= b_last; b++) {
+      trk_model *r = replay(t, k, b);
+      int        is_natural, ok;
+      if (r->trig_bad) {
+        replay_free(r);
+        continue;
+      }
+      is_natural = t->kind == TIMED_BLOCK ? b == t->next_block : k == t->k_hi;
+      ok         = replay_check(t, r, why, sizeof(why));
+      (*tried)++;
+      if (ok) {
+        (*matched)++;
+        if (!keep) {
+          keep   = r;
+          chosen = index;
+          r      = NULL;
+        }
+      }
+      if (r && is_natural && !natural) {
+        natural = r;
+        memcpy(natural_why, why, sizeof(why));
+        r = NULL;
+      }
+      if (r)
+        replay_free(r);
+      index++;
+    }
+
+  if (keep) {
+    snprintf(timing_note, sizeof(timing_note),
+             "write 0x%03x: %d placements, %d match, placement %d taken", t->addr, *tried,
+             *matched, chosen);
+    if (natural)
+      replay_free(natural);
+    install(m, keep);
+  } else if (natural) {
+    snprintf(timing_note, sizeof(timing_note),
+             "write 0x%03x: none of %d placements matches, as placed by the model %s", t->addr,
+             *tried, natural_why);
+    install(m, natural);
+  } else {
+    snprintf(timing_note, sizeof(timing_note), "write 0x%03x: no placement could be replayed",
+             t->addr);
+  }
+  timing_release(t);
+  return *matched;
+}
+
+const char *trk_mdl_timing_note(trk_model *m)
+{
+  (void)m;
+  return timing_note;
 }

@@ -106,6 +106,54 @@ int trk_model_int_pop(void *m, int *chan, int *epoch, double *ie, double *qe, do
 }
 
 /* =============================================================================
+ * Register writes while channels run
+ * ============================================================================= */
+void trk_model_save(void *m)
+{
+  trk_mdl_save((trk_model *)m);
+}
+
+void trk_model_mark(void *m)
+{
+  trk_mdl_mark((trk_model *)m);
+}
+
+void trk_model_seen_words(void *m, int chan, unsigned int carr, unsigned int code)
+{
+  trk_mdl_seen_words((trk_model *)m, chan, carr, code);
+}
+
+void trk_model_seen_report(void *m, unsigned long long report_word)
+{
+  trk_mdl_seen_report((trk_model *)m, report_word);
+}
+
+void trk_model_seen_status(void *m, int chan, unsigned int value)
+{
+  trk_mdl_seen_status((trk_model *)m, chan, value);
+}
+
+void trk_model_seen_set(void *m, unsigned int seq, unsigned long long written)
+{
+  trk_mdl_seen_set((trk_model *)m, seq, written);
+}
+
+void trk_model_seen_set_word(void *m, int chan, int word, unsigned int value)
+{
+  trk_mdl_seen_set_word((trk_model *)m, chan, word, value);
+}
+
+int trk_model_resolve(void *m, int *tried, int *matched)
+{
+  return trk_mdl_resolve((trk_model *)m, tried, matched);
+}
+
+const char *trk_model_timing_note(void *m)
+{
+  return trk_mdl_timing_note((trk_model *)m);
+}
+
+/* =============================================================================
  * Signal generator
  * ============================================================================= */
 void *trk_sig_new(unsigned long long seed, double if_hz)

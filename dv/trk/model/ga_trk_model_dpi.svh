@@ -18,14 +18,38 @@ import "DPI-C" function void    trk_model_sample(input chandle m, input int fe_i
                                                  input longint unsigned count);
 // Force a block buffer overrun at the next block completion (overrun tests only)
 import "DPI-C" function void    trk_model_overrun(input chandle m);
-// Next report made by the loop engine, in order, before the FIFO and RPT_EN
-// filtering (the testbench applies RPT_EN and the FIFO). 1 if there was one.
+// Next report made by the loop engine, in order, after RPT_EN and before the
+// FIFO (the testbench applies the FIFO). 1 if there was one.
 import "DPI-C" function int     trk_model_report_pop(input chandle m,
                                                      output longint unsigned report);
 // Next control row 0 write (START or integration update): channel and words.
 import "DPI-C" function int     trk_model_words_pop(input chandle m, output int chan,
                                                     output int unsigned carr,
                                                     output int unsigned code);
+// Register writes while channels run. trk_model_save at a quiet point starts
+// a record, trk_model_mark marks the next IF_WORD, RPT_EN, COEF or TIC_HI
+// write as the one under test, and by the next quiet point the DUT's NCO
+// word pairs, reports, CHAN_STATUS (channel -1 for CMD_ERR) and measurement
+// set are handed over. trk_model_resolve replays every placement of the
+// marked write that the interface datasheet allows, keeps the first that
+// matches, and returns the number of matches.
+import "DPI-C" function void    trk_model_save(input chandle m);
+import "DPI-C" function void    trk_model_mark(input chandle m);
+import "DPI-C" function void    trk_model_seen_words(input chandle m, input int chan,
+                                                     input int unsigned carr,
+                                                     input int unsigned code);
+import "DPI-C" function void    trk_model_seen_report(input chandle m,
+                                                      input longint unsigned report);
+import "DPI-C" function void    trk_model_seen_status(input chandle m, input int chan,
+                                                      input int unsigned value);
+import "DPI-C" function void    trk_model_seen_set(input chandle m, input int unsigned seq,
+                                                   input longint unsigned written);
+import "DPI-C" function void    trk_model_seen_set_word(input chandle m, input int chan,
+                                                        input int word,
+                                                        input int unsigned value);
+import "DPI-C" function int     trk_model_resolve(input chandle m, output int tried,
+                                                  output int matched);
+import "DPI-C" function string  trk_model_timing_note(input chandle m);
 // Next complete measurement set: SEQ after it (even) and the written vector.
 // The set's window words stay readable with trk_model_set_word until the next pop.
 import "DPI-C" function int     trk_model_set_pop(input chandle m, output int unsigned seq,

@@ -163,7 +163,6 @@ bit            bank_on = 1'b0;
 bit            block0_pending = 1'b0;
 longint        block0 = -1;
 longint        last_count = -1;
-logic   [47:0] rpt_en = {48{1'b1}};
 longint        cmd_write_lc = -1;
 longint        cmd_write_next = 0;
 
@@ -198,8 +197,6 @@ always @(negedge clk) begin
         end
         bank_on = pwdata[0];
       end
-      GA_TRK_R_RPT_EN_LO: rpt_en[31:0] = pwdata;
-      GA_TRK_R_RPT_EN_HI: rpt_en[47:32] = pwdata[15:0];
       GA_TRK_R_CMD: begin
         cmd_write_lc   = count_prior;
         cmd_write_next = longint'(fe_next);
@@ -224,6 +221,7 @@ typedef struct {
 
 words_t word_q   [GA_TRK_CHANNELS][$];
 longint word_seen = 0;
+bit     word_hold = 1'b0;
 
 function automatic void words_pull();
   int          chan;
@@ -247,9 +245,11 @@ always @(negedge clk) begin
     chan = int'(u_dut.u_ctl_ram.ram_addr[7:2]);
     seen.carr = u_dut.u_ctl_ram.ram_wdata[31:0];
     seen.code = u_dut.u_ctl_ram.ram_wdata[63:32];
-    words_pull();
+    if (!word_hold) words_pull();
     word_seen++;
-    if (chan >= GA_TRK_CHANNELS) begin
+    if (word_hold) begin
+      trk_model_seen_words(model, chan, seen.carr, seen.code);
+    end else if (chan >= GA_TRK_CHANNELS) begin
       tb_error($sformatf("control row 0 write at address 0x%02h", chan * 4));
     end else if (word_q[chan].size() == 0) begin
       tb_error(
@@ -339,7 +339,6 @@ class trk_env;
     bank_on = 1'b0;
     last_count = -1;
     block0 = -1;
-    rpt_en = {48{1'b1}};
     repeat (cycles) @(posedge clk);
     #(DRIVE_DELAY);
     rst_n = 1'b1;
@@ -649,9 +648,8 @@ class trk_env;
   // ---------------------------------------------------------------------------
   // Reports
   // ---------------------------------------------------------------------------
-  // Every model report is filtered by RPT_EN as it is pulled. RPT_EN is only
-  // written with the bank quiet, so the filter applies to the same reports
-  // in the DUT and here.
+  // The model applies RPT_EN when it makes a report, at the point the
+  // interface datasheet gives, so every report it makes is expected.
   longint unsigned rpt_expect [$];
   longint          rpt_made        = 0;
   longint          rpt_kept        = 0;
@@ -666,10 +664,8 @@ class trk_env;
         model, r
     ) != 0) begin
       rpt_made++;
-      if (!r[GA_TRK_RPT_PROMPT] || r[GA_TRK_RPT_CHANGE] || rpt_en[r[63:58]]) begin
-        rpt_expect.push_back(r);
-        rpt_kept++;
-      end
+      rpt_expect.push_back(r);
+      rpt_kept++;
     end
   endfunction
 
