@@ -40,9 +40,12 @@ $(TRK_TB_MODEL_A): $(TRK_TB_MODEL_C) $(TRK_TB_MODEL_H)
 	done
 	ar rcs $@ $(addprefix $(dir $@),$(notdir $(TRK_TB_MODEL_C:.c=.o)))
 
+# Verilator's own make does not see a change of the model archive, so the
+# binary is removed first to have it linked again.
 $(TRK_TB_BIN): $(TRK_TB_SRCS) $(TRK_TB_HDRS) $(TRK_TB_RTL) $(TRK_TB_SVA) $(TRK_TB_MODEL_A) \
                $(TRK_TB_RTL_F) dv/trk/trk_tb.mk
 	@mkdir -p $(TRK_TB_DIR)
+	rm -f $@
 	$(VERILATOR) $(TRK_TB_VFLAGS) -f $(TRK_TB_RTL_F) $(TRK_TB_SVA) $(TRK_TB_SRCS) \
 	  $(abspath $(TRK_TB_MODEL_A)) \
 	  > $(TRK_TB_DIR)/build.txt 2>&1 || { tail -n 40 $(TRK_TB_DIR)/build.txt; exit 1; }
