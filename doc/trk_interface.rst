@@ -244,6 +244,55 @@ A ``COEF`` write is applied by the loop engine between two of its updates
 or commands, so an update uses one value of every word of a set, either
 the value before the write or the value after it.
 
+3.4 Writes while channels run
+-----------------------------
+
+The correlator processes a block while the next one arrives, and the loop
+engine updates a channel after the correlator has passed the end of its
+integration, so ``IF_WORD``, ``COEF``, ``RPT_EN_LO``, ``RPT_EN_HI`` and
+``TIC_HI`` can be written while updates of earlier blocks are still being
+made. An update belongs to the block in which its integration ends, and
+updates and their prompt reports are made in block order and in channel
+order within a block (6.2). The point from which such a write takes
+effect is given below in terms of a, the ``fe_count`` of the last sample
+accepted before the cycle of the write (5.5), and block n, the block that
+holds sample a + 1. The table gives, for each register, the blocks whose
+updates (``IF_WORD``, ``COEF``), prompt reports (``RPT_EN``) or TIC checks
+(``TIC_HI``) use the value before the write, either value, or the value
+after it.
+
+===============  ====================  ========================  ============
+register         old value             either value              new value
+===============  ====================  ========================  ============
+IF_WORD          blocks before n - 2   blocks n - 2 and n - 1    block n on
+COEF, each word  blocks before n - 2   blocks n - 2 and n - 1,   later blocks
+                                       and block n if it ends
+                                       at sample a + 256 or
+                                       earlier
+RPT_EN_LO, _HI   blocks before n - 2   blocks n - 2 and n - 1    block n on
+TIC_HI           blocks ending before  the block ending at       block n on
+                 sample a - 1          sample a - 1 or a
+===============  ====================  ========================  ============
+
+Where either value is allowed, the updates or prompt reports in that range
+are split at one point. Every one before it uses the old value and every
+one from it on uses the new value. The block allowed either TIC checks the
+TIC armed before the write or the one armed by it, and a TIC that a write
+replaces makes no set after its last check.
+
+A ``COEF`` write is applied up to 200 cycles after it completes (2.3),
+which is why block n can be affected. Each word is applied on its own, so
+an update made between two word writes of one set uses the first word new
+and the second old. A set in use is therefore not rewritten in place. It
+is written while no channel uses it and then selected by CONFIG, which
+acts exactly at the integration boundary of 5.4.
+
+A START takes ``IF_WORD`` and the spacing of its pull-in set when the loop
+engine takes the command, within 200 cycles of its CMD write (5.1). An
+``IF_WORD`` or ``COEF`` write that completes within 200 cycles before or
+after the CMD write may or may not be seen by the START. State reports
+and prompt reports with CHANGE set are pushed whatever ``RPT_EN`` holds.
+
 4 Channels
 ==========
 
@@ -545,11 +594,9 @@ engine                                                update
 integration of a channel ends while its STOP is       the integration is made
 outstanding and before the STOP sample                and reported
 channel goes LOST with a command outstanding          the command is dropped
-COEF write while a channel uses the set               updates that start after
-                                                      the write use the new
-                                                      value, an update running
-                                                      at the write may use
-                                                      either
+COEF write while a channel uses the set               every update uses the old
+                                                      or the new value of the
+                                                      word, split as in 3.4
 TIC_HI write while a TIC block is being processed     the new TIC applies from
                                                       the next block
 TIC and an epoch in the same sample                   the snapshot counts the
