@@ -28,9 +28,10 @@ The checkers below run in every top-level test.
 ======================  ====================================================
 checker                 contents
 ======================  ====================================================
-``tb_port_sva.sv``      APB3 requester and completer rules, wait-state bound
-                        of ``RES_*`` reads, port state in reset, sample
-                        counter steps
+``tb_port_sva.sv``      APB3 requester and completer rules of
+                        ``tb_apb_sva.sv`` (shared with the tracking bank),
+                        wait-state bound of ``RES_*`` reads, port state in
+                        reset, sample counter steps
 ``dv/sva/*_sva.sv``     interface and internal rules of each unit, bound
                         into the unit, and the job order, count and abort
                         properties of the formal proof, bound into ga_acq
@@ -683,7 +684,8 @@ The items below are outside the measurement or thinly covered.
 ---------------
 
 ga_trk has its own top-level testbench (``dv/trk/tb/tb_ga_trk.sv``, with
-``tb_trk_env.svh`` and ``tb_trk_tests.svh``) and its own transaction-level
+``tb_trk_env.svh``, ``tb_trk_tests.svh`` and ``tb_trk_tests_traffic.svh``)
+and its own transaction-level
 reference model (``dv/trk/model``). The testbench drives the sample port
 from the model's signal generator at one sample in four cycles and the
 APB3 port from a requester with random idle cycles, and it hands every
@@ -700,8 +702,11 @@ The checkers below run in every tracking bank test.
 =======================  ======================================================
 checker                  contents
 =======================  ======================================================
-tb_trk_port_sva          APB3 completer rules, ``pready`` low in reset,
-                         ``pslverr`` only with ``pready``, ``irq`` known
+tb_trk_port_sva          APB3 requester and completer rules of
+                         ``tb_apb_sva.sv`` (shared with ga_acq), wait-state
+                         bounds of report, measurement and COEF accesses,
+                         ``pready`` low in reset, ``irq`` known, sample
+                         counter steps
 ga_trk_buf_sva           packing, handover only while the correlator is idle,
                          overrun instead of a write into the half being read
 ga_trk_corr_sva          queue handshake, reads only while busy, one SNAP per
@@ -732,9 +737,11 @@ trk_cordic_2lsb       CORDIC angle within 2 LSB of atan2 (expected to fail,
 trk_single            one channel at 45 dB-Hz with handover errors from
                       START through PULL_IN to TRACK with the example sets,
                       periodic TIC, every report, word pair and set
-trk_multi             48 channels with different PRNs, Dopplers and code
-                      phases with a TIC, then all 48 first integrations and a
-                      TIC in one block, LOAD.BLOCK and LOAD.UPDATE
+trk_multi             32 signals at 47 to 51 dB-Hz, 48 channels on them (16
+                      as second channels with spacings 12 and 4), every
+                      channel to TRACK with an eased lock test, then all 48
+                      first integrations and a TIC in one block, LOAD.BLOCK
+                      and LOAD.UPDATE
 trk_edges             epochs in lane 0 and lane 15, START in the first and
                       last lane of a block, TIC on an epoch sample, CONFIG
                       of the length, bit phase and sets, STOP and restart
@@ -747,6 +754,13 @@ trk_late              a CONFIG too late for a running channel (LOST, LATE),
                       a STOP of the LOST channel (IDLE at once) and a START
                       too late (back to IDLE, LATE), with CMD_ERR and the
                       state reports
+trk_traffic           48 channels running while IF_WORD is moved and moved
+                      back, two words of the pull-in set in use (K1 and K2,
+                      COS_THR and LOCK_N) are written, RPT_EN
+                      is cleared for eight channels and set again 2 ms
+                      later, an unused set is rewritten and selected by
+                      CONFIG at a sample count, and a TIC is armed over a
+                      pending one-shot and a pending periodic TIC
 ====================  ========================================================
 
 Every command of these tests is issued at least 4,096 samples ahead of
@@ -754,6 +768,14 @@ its sample count, or at least 4,096 samples too late, so the model and the
 bank must agree exactly. Commands in the window where either outcome is
 allowed, overrun, reset in mid-traffic and the performance runs are not
 yet tested.
+
+trk_traffic checks each write under test in a window. The model is saved
+at a quiet point, the bank's NCO word pairs are collected instead of
+compared and no report or set is read until the next quiet point. Every
+placement of the write that interface datasheet 3.4 allows is then
+replayed from the saved state, and the bank must match one of them in
+every word pair, report, CHAN_STATUS, CMD_ERR and measurement set. Writes
+of sets that no channel uses are checked as ordinary writes.
 
 The deliberate test bugs of the bank are the rows of
 ``dv/mutants/mutants_trk.tsv``, run by ``make mutants-trk`` against
