@@ -13,6 +13,7 @@
 
   int windows_checked = 0;
   int windows_ambiguous = 0;
+  int window_tried = 0;
 
   // The model is saved at a quiet point. Until window_end the DUT's NCO words
   // are collected instead of compared, and no report or set is read.
@@ -70,6 +71,7 @@
     check(matched > 0, {what, ": ", trk_model_timing_note(model)});
     note({what, ": ", trk_model_timing_note(model)});
     windows_checked++;
+    window_tried = tried;
     if (tried > 1) windows_ambiguous++;
     if (seq != set_checked_seq) begin
       set_checked_seq = seq;
@@ -100,6 +102,7 @@
     int            sig    [GA_TRK_CHANNELS];
     longint        sample;
     longint        tic;
+    longint        block_end;
     logic   [31:0] enables;
     coef_t         k;
     cmd_t          c;
@@ -206,7 +209,25 @@
     window_end("periodic TIC re-armed");
     run_ms(1.0);
 
-    check(windows_checked == 8, $sformatf("only %0d windows were checked", windows_checked));
+    // TIC_HI written on the last sample of the block that holds the pending
+    // TIC, where that block may check either TIC
+    window_begin("before TIC at a block end");
+    run_samples(rng.range(0, 500));
+    block_end = block0 + 2048 * ((longint'(fe_next) - block0) / 2048 + 2) - 1;
+    tic_arm(block_end - rng.range(100, 1900), 0);
+    tic = block_end + 2500;
+    reg_write(GA_TRK_R_TIC_LO, tic[31:0]);
+    apb_close();
+    while (longint'(fe_next) <= block_end) @(negedge clk);
+    apb_idle_max = 0;
+    timed_write(GA_TRK_R_TIC_HI, {16'd0, tic[47:32]});
+    apb_idle_max = 3;
+    window_tail();
+    window_end("TIC at a block end");
+    check_eq("placements of the TIC_HI write at a block end", window_tried, 2);
+    run_ms(1.0);
+
+    check(windows_checked == 9, $sformatf("only %0d windows were checked", windows_checked));
     note($sformatf("%0d windows, %0d with more than one placement", windows_checked,
                    windows_ambiguous));
   endtask
