@@ -277,8 +277,8 @@ TIC_HI           blocks ending before  the block ending at       block n on
 Where either value is allowed, the updates or prompt reports in that range
 are split at one point. Every one before it uses the old value and every
 one from it on uses the new value. The block allowed either TIC checks the
-TIC armed before the write or the one armed by it, and a TIC that a write
-replaces makes no set after its last check.
+TIC armed before the write or the one armed by it. A pending TIC that the
+write replaces makes a set only if a block holding it checked it first.
 
 A ``COEF`` write is applied up to 200 cycles after it completes (2.3),
 which is why block n can be affected. Each word is applied on its own, so
