@@ -145,6 +145,8 @@ struct trk_model {
   /* samples and blocks */
   uint8_t  blk[TRK_BLOCK];
   int      fill, blocks, overrun_req, count_warned;
+  int      hold_req, holding, cut_wait;
+  fifo     held;
   int64_t  last_accepted;
   uint64_t blk_start;
   uint32_t lfsr;
@@ -692,6 +694,12 @@ static void loop_int_real(trk_model *m, trk_chan *ch, const coef_set *cs, const 
   *power_fail = ch->fp_real < 16.0 * cs->pwr_thr;
 }
 
+/* queue entry types */
+enum { ENT_INT = 0, ENT_START_DONE, ENT_STOP_DONE, ENT_LATE, ENT_SNAP, ENT_SET_DONE };
+
+static int hold_entry(trk_model *m, int type, int chan, int config, int32_t epoch,
+                      const int32_t *sums, const double *sums_real, const void *snap);
+
 /* An INT of a channel that is no longer running (made LOST by an earlier
    entry of the same block) is dropped, as is a STOP_DONE of such a channel. */
 static void loop_int(trk_model *m, int chan, int config, int32_t epoch, const int32_t *sums,
@@ -701,6 +709,8 @@ static void loop_int(trk_model *m, int chan, int config, int32_t epoch, const in
   coef_set  cs;
   int       phase_ok, power_fail, change, ip, qp;
 
+  if (hold_entry(m, ENT_INT, chan, config, epoch, sums, sums_real, NULL))
+    return;
   if (!is_running(ch->state))
     return;
   cs = coef_get(m, set_in_use(ch));
@@ -733,6 +743,9 @@ static void loop_done(trk_model *m, int chan, int type)
 {
   trk_chan *ch = &m->ch[chan];
 
+  if (hold_entry(m, type == TRK_OP_START ? ENT_START_DONE : ENT_STOP_DONE, chan, 0, 0, NULL, NULL,
+                 NULL))
+    return;
   if (type == TRK_OP_START) {
     if (ch->state != TRK_ST_WAIT)
       return;
@@ -751,6 +764,10 @@ static void loop_late(trk_model *m, int chan)
 {
   trk_chan *ch = &m->ch[chan];
 
+  if (hold_entry(m, ENT_LATE, chan, 0, 0, NULL, NULL, NULL)) {
+    ch->started = 0;
+    return;
+  }
   if (!is_live(ch->state))
     return;
   ch->state   = ch->state == TRK_ST_WAIT ? TRK_ST_IDLE : TRK_ST_LOST;
@@ -774,6 +791,8 @@ static void loop_snap(trk_model *m, int chan, const snap_rec *s)
 {
   uint32_t *w = m->window[chan];
 
+  if (hold_entry(m, ENT_SNAP, chan, 0, 0, NULL, NULL, s))
+    return;
   if (!m->set_open) {
     m->written  = 0;
     m->seq      = m->seq + 1;
@@ -795,6 +814,8 @@ static void loop_set_done(trk_model *m)
   set_rec rec;
   int     c, i;
 
+  if (hold_entry(m, ENT_SET_DONE, -1, 0, 0, NULL, NULL, NULL))
+    return;
   if (m->set_open) {
     m->seq      = m->seq + 1;
     m->set_open = 0;
@@ -1214,6 +1235,90 @@ static void overrun(trk_model *m)
   }
 }
 
+/* -----------------------------------------------------------------------------
+ * Overrun with queue entries pending
+ * ----------------------------------------------------------------------------- */
+/* The RTL halts in the middle of the previous block, with part of that
+   block's queue entries still to be processed, and drops them. The entries of
+   that block are therefore held here, and the testbench gives the number the
+   RTL processed once it has seen the overrun. */
+typedef struct {
+  int      type, chan, config;
+  int32_t  epoch;
+  int32_t  sums[6];
+  double   sums_real[6];
+  snap_rec snap;
+} held_rec;
+
+static int hold_entry(trk_model *m, int type, int chan, int config, int32_t epoch,
+                      const int32_t *sums, const double *sums_real, const void *snap)
+{
+  held_rec e;
+
+  if (!m->holding)
+    return 0;
+  memset(&e, 0, sizeof(e));
+  e.type   = type;
+  e.chan   = chan;
+  e.config = config;
+  e.epoch  = epoch;
+  if (sums)
+    memcpy(e.sums, sums, sizeof(e.sums));
+  if (sums_real)
+    memcpy(e.sums_real, sums_real, sizeof(e.sums_real));
+  if (snap)
+    memcpy(&e.snap, snap, sizeof(e.snap));
+  fifo_push(&m->held, &e);
+  return 1;
+}
+
+static void held_apply(trk_model *m, const held_rec *e)
+{
+  switch (e->type) {
+  case ENT_INT:
+    loop_int(m, e->chan, e->config, e->epoch, e->sums, e->sums_real);
+    break;
+  case ENT_START_DONE:
+    loop_done(m, e->chan, TRK_OP_START);
+    break;
+  case ENT_STOP_DONE:
+    loop_done(m, e->chan, TRK_OP_STOP);
+    break;
+  case ENT_LATE:
+    loop_late(m, e->chan);
+    break;
+  case ENT_SNAP:
+    loop_snap(m, e->chan, &e->snap);
+    break;
+  default:
+    loop_set_done(m);
+    break;
+  }
+}
+
+void trk_mdl_overrun_hold(trk_model *m)
+{
+  m->hold_req = 1;
+}
+
+int trk_mdl_overrun_cut(trk_model *m, int done)
+{
+  held_rec e;
+  int      n = 0;
+
+  if (!m->cut_wait)
+    return -1;
+  m->cut_wait = 0;
+  m->holding  = 0;
+  while (fifo_pop(&m->held, &e)) {
+    if (n < done)
+      held_apply(m, &e);
+    n++;
+  }
+  overrun(m);
+  return n;
+}
+
 static void process_block(trk_model *m)
 {
   uint64_t B       = m->blk_start;
@@ -1223,6 +1328,17 @@ static void process_block(trk_model *m)
     m->overrun_req = 0;
     overrun(m);
     return;
+  }
+  if (m->hold_req == 2) {
+    m->hold_req = 0;
+    m->halted   = 1;
+    m->cut_wait = 1;
+    m->irq_status |= 1u << 5;
+    return;
+  }
+  if (m->hold_req == 1) {
+    m->hold_req = 2;
+    m->holding  = 1;
   }
 
   if (m->tic_armed && m->tic < B) {
@@ -1272,6 +1388,11 @@ static void bank_clear(trk_model *m)
   m->fill        = 0;
   m->blocks      = 0;
   m->overrun_req   = 0;
+  m->hold_req      = 0;
+  m->holding       = 0;
+  m->cut_wait      = 0;
+  m->held.head     = 0;
+  m->held.count    = 0;
   m->last_accepted = -1;
   m->lfsr          = TRK_LFSR_SEED;
 }
@@ -1478,6 +1599,7 @@ trk_model *trk_mdl_new(int exact)
   fifo_init(&m->words, sizeof(words_rec));
   fifo_init(&m->sets, sizeof(set_rec));
   fifo_init(&m->ints, sizeof(int_rec));
+  fifo_init(&m->held, sizeof(held_rec));
   m->cmd_code   = TRK_CODE_NOM;
   m->trace_chan = -1;
   for (s = 0; s < 4; s++)
@@ -1494,6 +1616,7 @@ void trk_mdl_free(trk_model *m)
   fifo_free(&m->words);
   fifo_free(&m->sets);
   fifo_free(&m->ints);
+  fifo_free(&m->held);
   free(m);
 }
 

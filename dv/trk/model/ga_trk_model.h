@@ -77,6 +77,8 @@ void       trk_mdl_free(trk_model *m);
 int        trk_mdl_write(trk_model *m, uint32_t addr, uint32_t data, int64_t last_count);
 void       trk_mdl_sample(trk_model *m, int fe_i, int fe_q, uint64_t count);
 void       trk_mdl_overrun(trk_model *m);
+void       trk_mdl_overrun_hold(trk_model *m);
+int        trk_mdl_overrun_cut(trk_model *m, int done);
 int        trk_mdl_report_pop(trk_model *m, uint64_t *report);
 int        trk_mdl_words_pop(trk_model *m, int *chan, uint32_t *carr, uint32_t *code);
 int        trk_mdl_set_pop(trk_model *m, uint32_t *seq, uint64_t *written);

@@ -37,6 +37,16 @@ void trk_model_overrun(void *m)
   trk_mdl_overrun((trk_model *)m);
 }
 
+void trk_model_overrun_hold(void *m)
+{
+  trk_mdl_overrun_hold((trk_model *)m);
+}
+
+int trk_model_overrun_cut(void *m, int done)
+{
+  return trk_mdl_overrun_cut((trk_model *)m, done);
+}
+
 int trk_model_report_pop(void *m, unsigned long long *report)
 {
   uint64_t r = 0;

@@ -18,6 +18,13 @@ import "DPI-C" function void    trk_model_sample(input chandle m, input int fe_i
                                                  input longint unsigned count);
 // Force a block buffer overrun at the next block completion (overrun tests only)
 import "DPI-C" function void    trk_model_overrun(input chandle m);
+// Overrun with queue entries pending: the next block to complete is processed
+// with its loop engine entries held, and the block after it halts the bank.
+// trk_model_overrun_cut then processes the first done held entries, drops the
+// rest and makes the live channels LOST. Returns the number held, or -1 if no
+// overrun is waiting for its cut.
+import "DPI-C" function void    trk_model_overrun_hold(input chandle m);
+import "DPI-C" function int     trk_model_overrun_cut(input chandle m, input int done);
 // Next report made by the loop engine, in order, before the FIFO and RPT_EN
 // filtering (the testbench applies RPT_EN and the FIFO). 1 if there was one.
 import "DPI-C" function int     trk_model_report_pop(input chandle m,
