@@ -6,7 +6,7 @@ TRK_TB_DIR     := $(BUILD)/trk_tb
 TRK_TB_BIN     := $(TRK_TB_DIR)/obj/Vtb_ga_trk
 TRK_TB_RTL_F   := rtl/ga_trk.f
 TRK_TB_SRCS    := dv/trk/tb/tb_trk_port_sva.sv dv/trk/tb/tb_ga_trk.sv
-TRK_TB_HDRS    := dv/trk/tb/tb_trk_env.svh dv/trk/tb/tb_trk_tests.svh \
+TRK_TB_HDRS    := dv/trk/tb/tb_trk_env.svh dv/trk/tb/tb_trk_tests.svh dv/trk/tb/tb_trk_tests_err.svh \
                   dv/trk/model/ga_trk_model_dpi.svh rtl/include/ga_trk_defs.vh
 TRK_TB_RTL     := $(filter %.v,$(shell cat $(TRK_TB_RTL_F)))
 TRK_TB_SVA     := $(wildcard dv/trk/sva/*.sv)
@@ -80,6 +80,34 @@ test-trk_regs: $(TRK_TB_BIN)
 
 test-trk_late: $(TRK_TB_BIN)
 	$(call trk_tb_run,trk_late,5505,55)
+
+# Errors, limits and reset
+TESTS += trk_err_cmd trk_err_window trk_err_overrun trk_err_fifo trk_err_sat trk_err_seq \
+         trk_err_reset
+
+.PHONY: test-trk_err_cmd test-trk_err_window test-trk_err_overrun test-trk_err_fifo \
+        test-trk_err_sat test-trk_err_seq test-trk_err_reset
+
+test-trk_err_cmd: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_err_cmd,6601,61)
+
+test-trk_err_window: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_err_window,6602,62)
+
+test-trk_err_overrun: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_err_overrun,6603,63)
+
+test-trk_err_fifo: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_err_fifo,6604,64)
+
+test-trk_err_sat: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_err_sat,6605,65)
+
+test-trk_err_seq: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_err_seq,6606,66)
+
+test-trk_err_reset: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_err_reset,6607,67)
 
 # Build step alone, used by the mutant runs
 build-trk_%: $(TRK_TB_BIN)

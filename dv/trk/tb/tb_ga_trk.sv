@@ -82,9 +82,10 @@ module tb_ga_trk;
   // call and the coroutines grow large.
   `include "tb_trk_env.svh"
   `include "tb_trk_tests.svh"
+  `include "tb_trk_tests_err.svh"
 
   initial begin
-    trk_tests tests;
+    trk_tests_err tests;
     start_test("trk_single");
     tests = new();
     tests.reset_dut(6);

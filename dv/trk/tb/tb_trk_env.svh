@@ -19,6 +19,7 @@ localparam integer SLOW_WAIT_MAX  = 6;
 localparam integer QUIET_CYCLES   = 20000;
 localparam integer BUSY_LIMIT     = 400;
 localparam integer WORDS          = 8;
+localparam integer CMD_TAKE_MAX   = 200;
 
 // sample bus patterns
 localparam integer FE_OFF         = 0;
@@ -165,16 +166,23 @@ longint        last_count = -1;
 logic   [47:0] rpt_en = {48{1'b1}};
 longint        cmd_write_lc = -1;
 longint        cmd_write_next = 0;
+bit            cmd_busy_ok = 1'b0;
+longint        cmd_taken_cycle = -1;
+int            cmd_busy_seen = 0;
 
 always @(negedge clk) begin
-  longint count_prior;
-  longint count_now;
-  int     expect_err;
+  longint      count_prior;
+  longint      count_now;
+  int          expect_err;
+  int          blocks_before;
+  logic [31:0] data;
   count_prior = last_count;
   count_now   = last_count;
 
   if (mon_on && fe_valid) begin
+    blocks_before = trk_model_blocks(model);
     trk_model_sample(model, int'(fe_i), int'(fe_q), fe_count);
+    if (trk_model_blocks(model) != blocks_before) block_done();
     if (bank_on) begin
       if (block0_pending) begin
         block0 = longint'(fe_count);
@@ -185,7 +193,17 @@ always @(negedge clk) begin
   end
 
   if (mon_on && psel && penable && pready && pwrite) begin
-    expect_err = trk_model_write(model, int'(paddr), pwdata, count_prior);
+    // A CMD refused within the take time of the last one taken is a CMD_BUSY
+    // refusal, which the model cannot time. The model is given it as OP 0,
+    // which it refuses in the same way.
+    data = pwdata;
+    if (paddr == GA_TRK_R_CMD && cmd_busy_ok && pslverr && cycle - cmd_taken_cycle <= CMD_TAKE_MAX)
+    begin
+      data[1:0] = 2'd0;
+      cmd_busy_seen++;
+    end
+    expect_err = trk_model_write(model, int'(paddr), data, count_prior);
+    if (paddr == GA_TRK_R_CMD && !pslverr) cmd_taken_cycle = cycle;
     tb_check(pslverr == (expect_err != 0), $sformatf(
              "write of 0x%08h to 0x%04h: pslverr %0d, model %0d", pwdata, paddr, pslverr, expect_err
              ));
@@ -221,8 +239,16 @@ typedef struct {
   int unsigned code;
 } words_t;
 
-words_t word_q   [GA_TRK_CHANNELS][$];
+words_t word_q     [GA_TRK_CHANNELS][$];
+longint word_block [GA_TRK_CHANNELS][$];
 longint word_seen = 0;
+longint blocks_seen = 0;
+longint rule_checks = 0;
+
+// words the DUT writes while the model holds an overrun block's entries
+bit     words_hold = 1'b0;
+int     held_chan  [$];
+words_t held_words [$];
 
 function automatic void words_pull();
   int          chan;
@@ -231,16 +257,56 @@ function automatic void words_pull();
   while (trk_model_words_pop(
       model, chan, carr, code
   ) != 0) begin
-    if (chan < 0 || chan >= GA_TRK_CHANNELS)
+    if (chan < 0 || chan >= GA_TRK_CHANNELS) begin
       tb_error($sformatf("model words for channel %0d", chan));
-    else word_q[chan].push_back('{carr, code});
+    end else begin
+      word_q[chan].push_back('{carr, code});
+      word_block[chan].push_back(blocks_seen);
+    end
   end
+endfunction
+
+function automatic void words_clear();
+  for (int c = 0; c < GA_TRK_CHANNELS; c++) begin
+    word_q[c].delete();
+    word_block[c].delete();
+  end
+endfunction
+
+// Update rule. The words of an integration that ends in block n are used
+// from block n + 1 on, so the DUT must have written them before block n + 2
+// is complete, or block n + 1 would still be in the correlator (an overrun).
+function automatic void block_done();
+  blocks_seen++;
+  words_pull();
+  for (int c = 0; c < GA_TRK_CHANNELS; c++) begin
+    if (word_block[c].size() != 0 && word_block[c][0] == blocks_seen - 2)
+      tb_error($sformatf(
+               "channel %0d NCO words made at block completion %0d not written by completion %0d",
+               c,
+               word_block[c][0],
+               blocks_seen
+               ));
+    rule_checks++;
+  end
+endfunction
+
+function automatic void words_compare(int chan, words_t seen);
+  words_t want = word_q[chan].pop_front();
+  void'(word_block[chan].pop_front());
+  tb_check(seen == want, $sformatf(
+           "channel %0d NCO words: expected carr 0x%08h code 0x%08h, seen 0x%08h 0x%08h",
+           chan,
+           want.carr,
+           want.code,
+           seen.carr,
+           seen.code
+           ));
 endfunction
 
 always @(negedge clk) begin
   int     chan;
   words_t seen;
-  words_t want;
   if (mon_on && u_dut.u_ctl_ram.ram_en && u_dut.u_ctl_ram.ram_we &&
       u_dut.u_ctl_ram.ram_addr[1:0] == 2'd0) begin
     chan = int'(u_dut.u_ctl_ram.ram_addr[7:2]);
@@ -250,21 +316,16 @@ always @(negedge clk) begin
     word_seen++;
     if (chan >= GA_TRK_CHANNELS) begin
       tb_error($sformatf("control row 0 write at address 0x%02h", chan * 4));
+    end else if (word_q[chan].size() == 0 && words_hold) begin
+      held_chan.push_back(chan);
+      held_words.push_back(seen);
     end else if (word_q[chan].size() == 0) begin
       tb_error(
           $sformatf(
           "channel %0d NCO words 0x%08h 0x%08h the model did not make", chan, seen.carr, seen.code
           ));
     end else begin
-      want = word_q[chan].pop_front();
-      tb_check(seen == want, $sformatf(
-               "channel %0d NCO words: expected carr 0x%08h code 0x%08h, seen 0x%08h 0x%08h",
-               chan,
-               want.carr,
-               want.code,
-               seen.carr,
-               seen.code
-               ));
+      words_compare(chan, seen);
     end
   end
 end
