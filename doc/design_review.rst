@@ -152,3 +152,93 @@ has been run on the current design, and with what outcome.
        capture, and the capture assertions count it so.
      - ``make pnr``, ``top_capture_edges``, every top-level test
      - run, passes
+
+2 Tracking bank
+===============
+
+The plan of the tracking bank was reviewed in the same way, from the
+requirements and the plan alone. Its findings are listed below with the
+fix now in the tracking specifications and the test or run that covers
+each one. A test name is a target ``make test-<name>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - cover
+     - status
+   * - DR-T1
+     - The control rows held one command per channel, marked done once the
+       loop engine had taken it. A CONFIG written after a START of the same
+       channel, but before the START's sample, replaced the START, and the
+       channel stayed in WAIT with no error. A STOP after a START was lost
+       in the same way.
+     - high
+     - A channel holds at most one command that has not acted, shown by
+       CHAN_STATUS.OUTSTANDING. A further command for the channel is
+       refused with CMD_ERR.OUTSTANDING.
+     - ``trk_err_cmd``: START then CONFIG, START then STOP and CONFIG then
+       STOP or START, each refused with CMD_ERR.OUTSTANDING, then the first
+       command acting at its sample (the START's code position at a TIC
+       equals the one counted from its sample)
+     - run, passes
+   * - DR-T2
+     - Lateness was judged against the block being processed, while channel
+       0's control rows for the next block were read during the last slot
+       of the previous one. A START for channel 0 in that block, written
+       after the read, was judged in time and then missed its sample.
+     - medium
+     - A command with its sample in block m is too late once the channel's
+       rows for block m have been read, and the read of a channel's rows
+       waits while a command for the channel is being written.
+     - ``trk_err_window``: commands for channels 0 and 47 at a + 4,096 and
+       a - 4,097, at a - 4,096 and a + 4,095, at the first sample of the
+       block being filled and the sample before it, and for channel 0 just
+       after a handover with the sample in the block handed over
+     - run, passes
+   * - DR-T3
+     - The measurement set was rewritten channel by channel over about
+       6,700 cycles while SEQ stepped only at the end, so a read across the
+       rewrite mixed two sets under one SEQ value. With 48 epochs and a TIC
+       in one block, SEQ could step before channel 47's snapshot was
+       written.
+     - medium
+     - SEQ is a sequence lock, odd while a set is written and even when it
+       is complete, and the set-complete marker follows the last snapshot
+       on the integration queue.
+     - ``trk_err_seq``: a read of SEQ, the whole window and SEQ across the
+       rewrite, then SEQ and WRITTEN_HI polled until SEQ is even, with every
+       epoch of the 48 channels and the TIC in one block
+     - run, passes
+   * - DR-T4
+     - Only running channels send snapshots, so a channel that was never
+       started read RAM never written, and a channel gone LOST between two
+       TICs kept its old words with state TRACK under the new SEQ, while
+       its state report could be dropped by a full FIFO.
+     - medium
+     - A written vector, cleared when a set starts, marks the channels with
+       a snapshot. A channel without one reads zero except its current
+       state. CHAN_STATUS gives every channel's state at any time.
+     - ``trk_err_fifo``: a channel gone LOST (WEAK) between TICs with its
+       state report dropped by the full FIFO, idle channels, every set and
+       report against the model
+     - run, passes
+   * - DR-T5
+     - At 16 samples per chip and near zero code Doppler every replica
+       sample depends only on the code phase rounded to the sample grid, so
+       the mean early-minus-late output is a staircase with flat steps one
+       sample wide and the DLL wanders across them.
+     - medium
+     - The lane code positions are dithered by a pseudo-random offset,
+       uniform over plus or minus half a sample and new in every slot,
+       from an LFSR that the bit-exact model reproduces. The NCO state,
+       epochs and snapshots are not dithered.
+     - ``make accept-trk-steady`` (steady-state run with channels at zero
+       code Doppler among its trials), and the bit-exact comparison of
+       every report with the dither on in every tracking top-level test
+     - steady-state run not run on this branch; bit-exact comparison run,
+       passes
