@@ -776,8 +776,10 @@ trk_err_cmd       6601  CMD with the bank disabled, every CMD field out of
                         ``pslverr``, REJECT), START of a running channel and
                         CONFIG of an idle one (STATE), DR-T1 (a second
                         command refused with OUTSTANDING, the first acting
-                        at its sample), the unmapped words at every range
-                        edge with the bank running
+                        at its sample), COEF SPACING and TIC_PERIOD out of
+                        range (``pslverr``, nothing written, no error bit),
+                        the unmapped words at every range edge with the bank
+                        running
 trk_err_window    6602  DR-T2 and lateness, for channel 0 and channel 47
                         with 46 channels running between them: samples at
                         a + 4,096 (in time), a - 4,097 (too late), a - 4,096

@@ -340,6 +340,31 @@ class trk_tests_err extends trk_tests;
     reg_write(GA_TRK_R_CMD_ERR, 32'h0F);
     reg_write(GA_TRK_R_IRQ_STATUS, 32'h3F);
 
+    // COEF SPACING and TIC_PERIOD out of range with the bank running: no
+    // write and no error bit
+    for (int i = 0; i < 12; i++) begin
+      logic [13:0] addr;
+      logic [31:0] old_value, new_value, word;
+      if (i < 8) begin
+        addr = GA_TRK_R_COEF + 14'(32 * rng.range(0, 3) + 12);
+        reg_read(addr, old_value);
+        word = old_value ^ (rng.next() & 32'h7100_FFFF);
+        word[20:16] = i % 2 ? 5'(rng.range(17, 31)) : 5'(rng.range(0, 1));
+      end else begin
+        addr = GA_TRK_R_TIC_PERIOD;
+        reg_read(addr, old_value);
+        word = i == 8 ? 32'd1 : i == 9 ? 32'd2047 : 32'(rng.range(2, 2046));
+      end
+      apb_write(addr, word, err);
+      check(err, $sformatf("write of 0x%08h to 0x%04h taken", word, addr));
+      reg_read(addr, new_value);
+      check_eq($sformatf("0x%04h after a refused write", addr), new_value, old_value);
+    end
+    reg_read(GA_TRK_R_CMD_ERR, value);
+    check_eq("CMD_ERR after refused COEF and TIC_PERIOD writes", value[3:0], 0);
+    reg_read(GA_TRK_R_IRQ_STATUS, value);
+    check(!value[GA_TRK_IRQ_CMDERR], "IRQ_STATUS.CMDERR set by a refused COEF or TIC_PERIOD write");
+
     // unmapped addresses with the bank running
     quiesce();
     regs_boundaries(1'b1);
