@@ -798,7 +798,7 @@ trk_err_overrun   6603  48 channels with their integrations in one block,
                         (OVERRUN) with its report in channel order,
                         STATUS.HALTED, IRQ_STATUS.OVR and ``irq``, CMD
                         refused while halted, then a restart
-trk_err_fifo      6604  the report FIFO left full for 30 ms (RPT_COUNT 64,
+trk_err_fifo      6604  the report FIFO left unread for 30 ms (RPT_COUNT 64,
                         DROP_COUNT, OVF), DR-T4: a channel gone LOST (WEAK)
                         between TICs with its state report dropped, read
                         as unwritten with state LOST, idle channels read as
@@ -852,6 +852,20 @@ block has read its rows, or for channel 0 just after a handover. A write between
 and the read of channel 47's rows, with a sample in the block handed over,
 can be judged against either block by the bank but against the later one
 by the model, so it is not issued.
+
+These tests have the limits below.
+
+* A CMD refusal is taken as CMD_BUSY from its timing alone. STATUS.CMD_BUSY
+  is read as set in trk_err_cmd, but not on the cycle of each refusal.
+* A sample in reset or in the first cycle after it is ignored by the
+  specification whatever the bank does, because reset clears CTRL.ENABLE.
+  trk_err_reset would see such a sample only if it survived into block 0
+  after the enable.
+* The overrun cut is counted from control row writes, so an overrun block
+  with a command, a snapshot or an integration that ends in LOST among its
+  entries is not modelled exactly. trk_err_overrun has none.
+* The write for channel 47 between a handover and the read of its rows,
+  with the sample in the block handed over, is not issued (see above).
 
 The outcomes below are counted by the tests themselves. A test fails when
 its point is not reached.

@@ -133,7 +133,7 @@ class trk_tests_err extends trk_tests;
   endtask
 
   // ---------------------------------------------------------------------------
-  // trk_err_cmd: refusals at the write and by the loop engine, DR-T1
+  // trk_err_cmd: refusals at the write and by the loop engine
   // ---------------------------------------------------------------------------
   task cmd_fields(int chan);
     cmd_t c;
@@ -233,7 +233,7 @@ class trk_tests_err extends trk_tests;
     wait_cycles(250);
     cmd_err_expect("CONFIG of an idle channel", 46, 4'b0100);
 
-    // DR-T1: a second command while the first has not acted
+    // a second command while the first has not acted
     s_wait = lead_count() + SMP_PER_MS;
     c = cmd_blind(chan_wait, s_wait, 0, 0, 1);
     frac_wait = c.frac;
@@ -309,7 +309,8 @@ class trk_tests_err extends trk_tests;
     check_running("CONFIG after the refused STOP", chan_cfg);
 
     // CMD_BUSY: pairs of writes with no gap while the loop engine works
-    // through the 40 integrations    // of one block. The STOPs are of idle channels, so they change nothing.
+    // through the 40 integrations of one block. The STOPs are of idle
+    // channels, so they change nothing.
     cmd_busy_ok = 1'b1;
     for (int round = 0; round < 3; round++) begin
       longint stop_at;
@@ -373,7 +374,7 @@ class trk_tests_err extends trk_tests;
   endtask
 
   // ---------------------------------------------------------------------------
-  // trk_err_window: lateness at the edges of the windows, DR-T2
+  // trk_err_window: lateness at the edges of the windows
   // ---------------------------------------------------------------------------
   typedef enum {
     WIN_TIME,
@@ -618,7 +619,7 @@ class trk_tests_err extends trk_tests;
   endtask
 
   // ---------------------------------------------------------------------------
-  // trk_err_fifo: full report FIFO, DR-T4
+  // trk_err_fifo: full report FIFO, a channel LOST between TICs
   // ---------------------------------------------------------------------------
   task test_err_fifo();
     int            sig       [6];
@@ -834,7 +835,7 @@ class trk_tests_err extends trk_tests;
   endtask
 
   // ---------------------------------------------------------------------------
-  // trk_err_seq: 48 epochs and a TIC in one block, torn reads, DR-T3
+  // trk_err_seq: 48 epochs and a TIC in one block, torn reads
   // ---------------------------------------------------------------------------
   task test_err_seq();
     int            sig_of  [GA_TRK_CHANNELS];
