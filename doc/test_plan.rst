@@ -814,7 +814,7 @@ trk_err_seq       6606  DR-T3 and real time: 48 channels at the nominal rate
                         with every first epoch and a TIC in one block, a read
                         of SEQ, the whole window and SEQ across the rewrite
                         (SEQ odd or changed), SEQ and WRITTEN_HI polled
-                        until SEQ is even (channel 47 written first),
+                        until SEQ is even (WRITTEN_HI bit 15 set by then),
                         LOAD.BLOCK from 6,144 to 8,191, LOAD.UPDATE at most
                         128, no halt
 trk_err_reset     6607  ``rst_n`` asserted alone between clock edges with 48
@@ -848,10 +848,10 @@ every held entry is an integration that writes its row, as in that test.
 For the window tests the write is placed so that the bank and the model
 judge the command against the same block. The write falls about 150
 samples before the end of a block, after the last slot of the previous
-block has read its rows, or for channel 0 just after a handover. A write between a handover
-and the read of channel 47's rows, with a sample in the block handed over,
-can be judged against either block by the bank but against the later one
-by the model, so it is not issued.
+block has read its rows, or for channel 0 just after a handover. A write
+between a handover and the read of channel 47's rows, with a sample in
+the block handed over, can be judged against either block by the bank but
+against the later one by the model, so it is not issued.
 
 These tests have the limits below.
 
@@ -868,7 +868,7 @@ These tests have the limits below.
   with the sample in the block handed over, is not issued (see above).
 
 The outcomes below are counted by the tests themselves. A test fails when
-its point is not reached.
+its point is not reached, with the point's name in the error.
 
 ==========================  ===============  ==================================
 point                       test             reached when

@@ -333,8 +333,8 @@ class trk_tests_err extends trk_tests;
     wait_cycles(CMD_TAKE_MAX + 50);
     cmd_busy_ok = 1'b0;
     note($sformatf("CMD_BUSY refusals %0d in %0d pairs", cmd_busy_seen, pairs));
-    check(cmd_busy_seen > 0, "no CMD write met CMD_BUSY");
-    check(busy_read, "STATUS.CMD_BUSY never read as set");
+    check(cmd_busy_seen > 0, "c_trk_cmd_busy: no CMD write met CMD_BUSY");
+    check(busy_read, "c_trk_cmd_busy: STATUS.CMD_BUSY never read as set");
     reg_read(GA_TRK_R_CMD_ERR, value);
     check_eq("CMD_ERR after CMD_BUSY refusals", value, trk_model_cmd_err(model));
     check(value[0], "CMD_ERR.REJECT not set by CMD_BUSY");
@@ -504,8 +504,8 @@ class trk_tests_err extends trk_tests;
     note($sformatf("outcomes in time / too late: window TIME %0d/%0d, EITHER %0d/%0d, LATE %0d/%0d",
                    outcomes[0][0], outcomes[0][1], outcomes[1][0], outcomes[1][1], outcomes[2][0],
                    outcomes[2][1]));
-    check(outcomes[1][0] > 0 && outcomes[1][1] > 0,
-          "the window where either outcome is allowed did not give both");
+    check(outcomes[1][0] > 0, "c_trk_either_in_time: no command in the either window acted");
+    check(outcomes[1][1] > 0, "c_trk_either_late: no command in the either window was too late");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -563,7 +563,7 @@ class trk_tests_err extends trk_tests;
     held = trk_model_overrun_cut(model, done);
     note($sformatf("overrun: %0d of %0d entries of the block processed", done, held));
     check(held >= 0, "the model saw no overrun");
-    check(done < held, "no queue entry was pending at the overrun");
+    check(done < held, "c_trk_overrun_pending: no queue entry was pending at the overrun");
     words_pull();
     foreach (held_chan[i]) begin
       if (word_q[held_chan[i]].size() == 0)
@@ -674,7 +674,8 @@ class trk_tests_err extends trk_tests;
     note($sformatf("%0d reports kept, the LOST report of channel %0d is number %0d", kept,
                    chan_weak, weak_at));
     check(kept > GA_TRK_FIFO_DEPTH, $sformatf("only %0d reports were made", kept));
-    check(weak_at >= GA_TRK_FIFO_DEPTH, "the LOST report was not dropped by the full FIFO");
+    check(weak_at >= GA_TRK_FIFO_DEPTH,
+          "c_trk_state_report_dropped: the LOST report was not dropped by the full FIFO");
     reg_read(GA_TRK_R_STATUS, value);
     check_eq("STATUS.RPT_COUNT with the FIFO full", value[14:8], GA_TRK_FIFO_DEPTH);
     drop_expect = kept - GA_TRK_FIFO_DEPTH;
@@ -829,9 +830,9 @@ class trk_tests_err extends trk_tests;
                    mag_max[chan_aligned], mag_min[chan_skew], mag_max[chan_skew]));
     check(int_count[chan_aligned] >= 5 && int_count[chan_skew] >= 5,
           "too few 20 ms integrations");
-    check(sat_count[chan_aligned] > 0, "no saturated sum with saturated input");
+    check(sat_count[chan_aligned] > 0, "c_trk_acc_saturated: no saturated sum with saturated input");
     check(mag_min[chan_skew] < 0.25 * mag_max[chan_aligned],
-          "no skewed integration lost most of its sum at a bit edge");
+          "c_trk_bit_edge_inside: no skewed integration lost most of its sum at a bit edge");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -905,7 +906,7 @@ class trk_tests_err extends trk_tests;
         check(written_hi[15], "SEQ even before channel 47's snapshot was written");
       end
     end
-    check(odd_seen > 0, "SEQ never read odd while the set was written");
+    check(odd_seen > 0, "c_trk_seq_odd: SEQ never read odd while the set was written");
     service_sets = 1'b1;
     set_poll();
     check_eq("sets read", sets_checked, 1);
