@@ -1001,7 +1001,6 @@ class trk_tests_err extends trk_tests;
     block0 = -1;
     block0_pending = 1'b0;
     last_count = -1;
-    rpt_en = {48{1'b1}};
     rpt_expect.delete();
     words_clear();
     set_model_seq = 0;
