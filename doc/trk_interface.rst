@@ -275,6 +275,39 @@ Both words are unsigned fractions of a cycle or a chip per sample times
 carrier word includes the IF, so a signal at IF + Doppler has the carrier
 word round((IF + Doppler) / 16.368 MHz x 2^32).
 
+4.3 Loss of signal
+------------------
+
+When the signal of a running channel stops, its filtered power fp (design
+specification, 4.6) decays toward the noise power, and the channel enters
+LOST with reason WEAK once LOST_N consecutive integrations have failed the
+power test. The weak counter is kept across a change between PULL_IN and
+TRACK, so the larger LOST_N of the channel's two sets applies. A channel
+whose signal stops enters LOST within
+
+   (D + LOST_N + 1) x L ms
+
+of the stop sample, with L the integration length in ms. D is the smallest
+n for which
+
+   (Ps - Pn) x (1 - 2^-k)^n <= (16 x PWR_THR - Pn) / 2,
+
+with k = LOCK_SHIFT. Pn = 83.5 L is the mean of nbp with noise alone, for
+noise whose standard deviation equals the magnitude threshold of the 2-bit
+samples, and Ps - Pn = 7,244 L^2 is the part of nbp due to a signal of
+50 dB-Hz. D therefore lets the expected power fall halfway from the
+threshold to the noise power, and the added integration is the one in
+progress at the stop. The bounds of the example sets (design
+specification, section 7) are given below for signals of up to 50 dB-Hz,
+with the larger LOST_N of each pair.
+
+===========  ===  ===  =======  ===  ======  ======
+sets         L    k    PWR_THR  D    LOST_N  bound
+===========  ===  ===  =======  ===  ======  ======
+1 ms pair    1    3    11       38   200     239 ms
+20 ms pair   20   2    625      23   20      880 ms
+===========  ===  ===  =======  ===  ======  ======
+
 5 Commands
 ==========
 
