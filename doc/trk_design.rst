@@ -488,32 +488,60 @@ flops. The loop engine reads the fields of a set directly.
 7 Example coefficient sets
 ==========================
 
-The sets below were computed for the bandwidths given, with the usual
-loop constants (PLL a3 = 1.1, b3 = 2.4, omega0 = Bn / 0.7845, FLL and DLL
-a2 = 1.414, omega0 = Bn / 0.53) and the units of 4.3. Each gain is given
-as gain and shift.
+The example sets were computed from the loop bandwidths Bn in the units
+of 4.3. With T the integration length, C = 2^32 / 16.368 MHz and
+d = SPACING / 16 chip, the gains are listed below.
 
-===============  ============  ============  ============  ============
-field            pull-in 1 ms  track 1 ms    pull-in 20 ms track 20 ms
-===============  ============  ============  ============  ============
-PLL Bn           18 Hz         15 Hz         8 Hz          5 Hz
-FLL Bn           10 Hz         off           4 Hz          off
-DLL Bn           2 Hz          1 Hz          1 Hz          0.5 Hz
-K1, S1           57798, 2      48165, 2      51376, 3      64220, 4
-K2, S2           38901, 8      54029, 9      38420, 6      60032, 8
-K3, S3           51931, 14     60105, 15     56988, 9      55653, 11
-F1, SF1          56005, 3      0, 0          44804, 4      0, 0
-F2, SF2          47828, 9      0, 0          38262, 7      0, 0
-D1, SD1          44804, 5      33603, 5      44804, 6      33603, 6
-D2, SD2          61220, 14     45915, 15     38262, 11     57394, 13
-SPACING          16            8             16            8
-FLL_2Q           0             0             1             0
-LOCK_SHIFT       3             3             2             2
-COS_THR          154           154           154           154
-LOCK_N           20            50            5             10
-LOST_N           100           200           10            20
-PWR_THR          11            11            625           625
-===============  ============  ============  ============  ============
+==================  ==========================================================
+loop                gains
+==================  ==========================================================
+PLL, third order    omega0 = Bn / 0.7845, K1 = 2.4 omega0 C,
+                    K2 = 1.1 omega0^2 T C, K3 = omega0^3 T^2 C
+PLL, second order   omega0 = Bn / 0.53, K1 = 1.414 omega0 C,
+                    K2 = omega0^2 T C, K3 = 0
+FLL, second order   omega0 = Bn / 0.53, F1 = 1.414 omega0 C,
+                    F2 = omega0^2 T C
+FLL, first order    F1 = 4 Bn C, F2 = 0
+DLL, second order   omega0 = Bn / 0.53, with Cd = C (2 - d),
+                    D1 = 1.414 omega0 Cd, D2 = omega0^2 T Cd
+==================  ==========================================================
+
+The 1 ms pull-in set has a second-order PLL and a first-order FLL, so
+neither writes the rate integrator cr in PULL_IN. With a third-order PLL or
+a second-order FLL in the pull-in set, cr winds up while the frequency is
+pulled in and still holds that rate when TRACK is entered, and the
+tracking set's PLL then slips cycles while it removes it. The FLL is
+two-quadrant, because the four-quadrant discriminator reads every
+navigation bit edge as a half-cycle step and kicks the frequency by about
+13 Hz at 10 Hz of FLL bandwidth. The DLL bandwidths of the 1 ms sets were
+raised from 2 Hz and 1 Hz, at which a handover code error of 0.5 chip takes
+over a second to decay. The 20 ms sets keep their first design (a
+third-order PLL and a second-order FLL) and are not measured by the
+performance runs.
+
+The sets are listed below, each gain as gain and shift.
+
+===============  ==============  ==============  ==============  ==============
+field            pull-in 1 ms    track 1 ms      pull-in 20 ms   track 20 ms
+===============  ==============  ==============  ==============  ==============
+PLL Bn           18 Hz, 2nd      15 Hz, 3rd      8 Hz, 3rd       5 Hz, 3rd
+FLL Bn           10 Hz, 1st      off             4 Hz, 2nd       off
+DLL Bn           5 Hz            2 Hz            1 Hz            0.5 Hz
+K1, S1           50405, 2        48165, 2        51376, 3        64220, 4
+K2, S2           38741, 7        54029, 9        38420, 6        60032, 8
+K3, S3           0, 0            60105, 15       56988, 9        55653, 11
+F1, SF1          41984, 2        0, 0            44804, 4        0, 0
+F2, SF2          0, 0            0, 0            38262, 7        0, 0
+D1, SD1          56005, 4        33603, 4        44804, 6        33603, 6
+D2, SD2          47828, 11       45915, 13       38262, 11       57394, 13
+SPACING          16              8               16              8
+FLL_2Q           1               0               1               0
+LOCK_SHIFT       3               3               2               2
+COS_THR          154             154             154             154
+LOCK_N           20              50              5               10
+LOST_N           100             200             10              20
+PWR_THR          11              11              625             625
+===============  ==============  ==============  ==============  ==============
 
 8 Budgets
 =========

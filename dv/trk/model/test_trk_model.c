@@ -54,10 +54,10 @@ typedef struct {
   uint32_t spacing, fll_2q, lock_shift, cos_thr, lock_n, lost_n, pwr_thr;
 } coef_values;
 
-static const coef_values pull_1ms  = {57798, 2, 38901, 8,  51931, 14, 56005, 3, 47828, 9, 44804,
-                                      5,     61220, 14, 16, 0,  3,  154, 20, 100, 11};
+static const coef_values pull_1ms  = {50405, 2, 38741, 7,  0,     0,  41984, 2, 0,   0, 56005,
+                                      4,     47828, 11, 16, 1,  3,  154, 20, 100, 11};
 static const coef_values track_1ms = {48165, 2, 54029, 9,  60105, 15, 0,  0,  0,   0, 33603,
-                                      5,     45915, 15, 8, 0,   3,  154, 50, 200, 11};
+                                      4,     45915, 13, 8, 0,   3,  154, 50, 200, 11};
 static const coef_values frozen    = {0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
                                       0, 0, 0, 8, 0, 3, 154, 255, 0, 0};
 
