@@ -7,6 +7,7 @@ TRK_TB_BIN     := $(TRK_TB_DIR)/obj/Vtb_ga_trk
 TRK_TB_RTL_F   := rtl/ga_trk.f
 TRK_TB_SRCS    := dv/trk/tb/tb_trk_port_sva.sv dv/trk/tb/tb_ga_trk.sv
 TRK_TB_HDRS    := dv/trk/tb/tb_trk_env.svh dv/trk/tb/tb_trk_tests.svh \
+                  dv/trk/tb/tb_trk_tests_perf.svh \
                   dv/trk/model/ga_trk_model_dpi.svh rtl/include/ga_trk_defs.vh
 TRK_TB_RTL     := $(filter %.v,$(shell cat $(TRK_TB_RTL_F)))
 TRK_TB_SVA     := $(wildcard dv/trk/sva/*.sv)
@@ -80,6 +81,28 @@ test-trk_regs: $(TRK_TB_BIN)
 
 test-trk_late: $(TRK_TB_BIN)
 	$(call trk_tb_run,trk_late,5505,55)
+
+# Short runs of the performance scenarios of dv/trk/trk_accept.mk, decided by
+# the comparison with the model alone
+TESTS += trk_perf_pullin trk_perf_steady trk_perf_fxp trk_perf_dyn trk_perf_lost
+
+.PHONY: test-trk_perf_pullin test-trk_perf_steady test-trk_perf_fxp test-trk_perf_dyn \
+        test-trk_perf_lost
+
+test-trk_perf_pullin: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_perf_pullin,6601,61)
+
+test-trk_perf_steady: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_perf_steady,6602,62)
+
+test-trk_perf_fxp: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_perf_fxp,6603,63)
+
+test-trk_perf_dyn: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_perf_dyn,6604,64)
+
+test-trk_perf_lost: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_perf_lost,6605,65)
 
 # Build step alone, used by the mutant runs
 build-trk_%: $(TRK_TB_BIN)

@@ -11,6 +11,7 @@ class trk_tests extends trk_env;
       "trk_edges":  test_edges();
       "trk_regs":   test_regs();
       "trk_late":   test_late();
+      "trk_perf_pullin", "trk_perf_steady", "trk_perf_fxp", "trk_perf_dyn", "trk_perf_lost": run_perf(name);
       default:      fail_now({"unknown test ", name});
     endcase
   endtask
@@ -912,5 +913,7 @@ class trk_tests extends trk_env;
     check_running("after the late START", chan_run);
     run_ms(2.0);
   endtask
+
+`include "tb_trk_tests_perf.svh"
 
 endclass
