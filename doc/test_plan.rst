@@ -752,11 +752,97 @@ trk_late              a CONFIG too late for a running channel (LOST, LATE),
 Every command of these tests is issued at least 4,096 samples ahead of
 its sample count, or at least 4,096 samples too late, so the model and the
 bank must agree exactly. Commands in the window where either outcome is
-allowed, overrun, reset in mid-traffic and the performance runs are not
-yet tested.
+allowed, overrun and reset in mid-traffic are not yet tested.
 
 The deliberate test bugs of the bank are the rows of
 ``dv/mutants/mutants_trk.tsv``, run by ``make mutants-trk`` against
 trk_edges, trk_late, trk_regs, trk_multi and trk_single in that order,
 with their proofs in ``dv/mutants/equivalent.txt``, their waivers in
 ``dv/mutants/waivers.txt`` and the open rows in ``dv/mutants/open.txt``.
+
+8.3 Performance runs
+--------------------
+
+The performance runs measure the tracking figures of the requirements on
+the bit-exact model, outside the per-landing checks. The harness
+``dv/trk/accept/trk_perf.c`` is linked with the model and its signal
+generator and runs every trial on its own bank model with one signal and
+one channel, started from handover words that trk_gen_start makes with the
+trial's Doppler and code errors. The channel uses 1 ms integrations with
+the example sets 0 (pull-in) and 1 (tracking) of the design specification,
+section 7, and a TIC every 1 ms. The errors are taken at every TIC from the
+snapshot words against the generator's truth at the TIC sample, the
+carrier error modulo half a cycle. Each trial has the seed of its run plus
+its index, which sets the PRN, the Doppler, the handover errors, the code
+and carrier phase at sample 0, the bit offset and the noise. Three
+processes share the trials, and a run with a missing trial fails. The runs
+are listed below.
+
+=====================  ======  ===========  ===================================
+target                 trials  seeds        scenario and figure
+=====================  ======  ===========  ===================================
+accept-trk-pullin      100     7101-7200    40 dB-Hz, Doppler within 4.5 kHz,
+                                            handover errors uniform within
+                                            250 Hz and 0.5 chip. Share of
+                                            trials in TRACK within 500 ms of
+                                            the start with the carrier within
+                                            25 Hz of the truth
+accept-trk-steady      24      7201-7224    35 dB-Hz, handover errors as
+                                            above, every third trial at zero
+                                            Doppler. RMS code and carrier
+                                            errors over the 2 s after the
+                                            first TRACK, over all trials and
+                                            over the zero-Doppler trials, and
+                                            any LOST while the signal is on
+accept-trk-loss        24      7301-7324    the steady-state scenario on the
+                                            bit-exact and the double-precision
+                                            model fed the same samples. Ratio
+                                            of their RMS errors over the 2 s
+                                            after both are in TRACK, over the
+                                            trials in which both reach TRACK
+                                            within 3 s, which must be at least
+                                            two thirds of them
+accept-trk-dyn         20      7401-7420    40 dB-Hz, a Doppler rate of
+                                            +51.53 or -51.53 Hz/s (1 g) from
+                                            sample 0, handover errors within
+                                            50 Hz and 0.1 chip. TRACK held
+                                            for 3 s after the first TRACK
+accept-trk-lost        20      7501-7520    35, 40, 45 and 50 dB-Hz in turn,
+                                            handover errors within 50 Hz and
+                                            0.1 chip, the signal off 300 ms
+                                            after the first TRACK. LOST
+                                            (WEAK) within the bound of the
+                                            interface datasheet, 4.3, and no
+                                            LOST before the stop
+accept-trk             all     as above     the five runs in turn
+=====================  ======  ===========  ===================================
+
+The harness sees a state change at the end of the block in which it was
+made, so the loss-of-signal delay is taken to the end of that block and
+one block (0.125 ms) is allowed on top of the bound. A trial whose channel
+is not in TRACK by 0.5 s (pull-in), 1.5 s (steady state), 1 s (dynamics)
+or 3 s (fixed-point loss and loss of signal) after its start has no window.
+Such a trial fails the pull-in, steady-state, dynamics and loss-of-signal
+figures.
+
+Each run has a short top-level test in ``dv/trk/tb/tb_trk_tests_perf.svh``
+that runs its scenario with the bank against the model, every report, NCO
+word pair and measurement set compared as in the other tests. The bank
+takes one sample per cycle in these tests. The tests decide by the
+comparison alone and do not judge the figures. They are listed below.
+
+===================  ==========================================================
+test                 scenario
+===================  ==========================================================
+trk_perf_pullin      40 dB-Hz, handover errors within 250 Hz and 0.5 chip,
+                     300 ms
+trk_perf_steady      35 dB-Hz at zero Doppler, handover errors as above,
+                     300 ms
+trk_perf_fxp         35 dB-Hz at a random Doppler, handover errors as above,
+                     300 ms
+trk_perf_dyn         40 dB-Hz at 1 g, handover errors within 50 Hz and
+                     0.1 chip, 300 ms
+trk_perf_lost        45 dB-Hz, the signal off 40 ms after the start and the
+                     channel LOST (WEAK) from PULL_IN within 200 ms, checked
+                     against the model's state
+===================  ==========================================================

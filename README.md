@@ -69,6 +69,7 @@ The repository also holds the first companion block, a 48-channel tracking corre
 | `make accept-agree` | 200 trials at 45 dB-Hz against the double-precision search, in 8 processes |
 | `make accept-loss` | 2,560 captures at 30 dB-Hz through both whole chains, in 8 processes |
 | `make accept-sweep` | model-level disagreement of coarser replay tables and code spectra |
+| `make accept-trk` | the five performance runs of the tracking bank model in turn (`accept-trk-pullin`, `accept-trk-steady`, `accept-trk-loss`, `accept-trk-dyn`, `accept-trk-lost`), each in 3 processes |
 | `make coverage` | line and branch coverage of the acquisition engine's RTL over its top-level tests, and the cover points |
 | `make formal` | SymbiYosys proofs of the acquisition engine: FFT bank exclusivity at reduced transform sizes, and job order, counts and abort bound of the registers and sequencer at reduced queue and FIFO depths |
 | `make mutants` | the rows of dv/mutants/mutants.tsv (`make mutants-acq`) and dv/mutants/mutants_trk.tsv (`make mutants-trk`), deliberate test bugs each planted in a copy of the RTL, run against their tests or proved equivalent (eqy, or a SymbiYosys miter) |
@@ -147,10 +148,17 @@ Measured results of the bank, each with the make target that measured it:
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| reports, NCO word pairs and measurement sets equal to the bit-exact model | every one, 0 mismatches in trk_single (260,050 checks), trk_multi (45,507), trk_edges (106,813) and trk_regs (19,634) | the RTL matches the model exactly | `make test-trk_single`, `make test-trk_multi`, `make test-trk_edges`, `make test-trk_regs` |
+| reports, NCO word pairs and measurement sets equal to the bit-exact model | every one, 0 mismatches in trk_single (180,073 checks), trk_multi (45,487), trk_edges (106,823), trk_regs (19,865) and trk_late (7,201) | the RTL matches the model exactly | `make test-trk_single`, `make test-trk_multi`, `make test-trk_edges`, `make test-trk_regs`, `make test-trk_late` |
+| the same in the short runs of the performance scenarios, one sample per cycle | every one, 0 mismatches in trk_perf_pullin (85,497 checks, 300 ms), trk_perf_steady (85,617, 300 ms), trk_perf_fxp (84,957, 300 ms), trk_perf_dyn (85,062, 300 ms) and trk_perf_lost (67,607, 240 ms, LOST from PULL_IN 130 ms after the signal stopped) | the RTL matches the model exactly | `make test-trk_perf_pullin`, `make test-trk_perf_steady`, `make test-trk_perf_fxp`, `make test-trk_perf_dyn`, `make test-trk_perf_lost` |
 | worst correlator cycles of one block, 48 running channels, all first integrations and a TIC in one block (LOAD.BLOCK) | 6,642 | under 8,192 | `make test-trk_multi` |
 | worst loop engine cycles of one update (LOAD.UPDATE) | 75 | at most 128 | `make test-trk_multi` |
-| one channel at 45 dB-Hz with 100 Hz and 0.2 chip handover errors, example 1 ms sets | TRACK reached (model at 240 ms), the RTL equal to the model throughout | | `make test-trk_single` |
+| one channel at 45 dB-Hz with 100 Hz and 0.2 chip handover errors, example 1 ms sets | TRACK reached (model at 160 ms), the RTL equal to the model throughout | | `make test-trk_single` |
+| pull-in at 40 dB-Hz from handover errors within 250 Hz and 0.5 chip, 100 trials (seeds 7101 to 7200) | 94 of 100 in TRACK within 500 ms with the carrier within 25 Hz of the truth, median 157 ms. The other 6 entered TRACK about 500 Hz off the truth. | at least 95% | `make accept-trk-pullin` |
+| steady state at 35 dB-Hz over 2 s after the first TRACK, 24 trials (seeds 7201 to 7224), 8 of them at zero Doppler | RMS code error 0.0511 chip (0.0499 at zero Doppler), RMS carrier phase error 16.4 deg (17.8 deg), 2 trials not in TRACK within 1.5 s | at most 0.05 chip and 10 deg | `make accept-trk-steady` |
+| fixed-point loss, bit-exact against double-precision model on the same samples, steady-state scenario, 24 trials (seeds 7301 to 7324) | RMS code error ratio 0.726, RMS carrier phase error ratio 1.011, over the 19 trials with both models in TRACK within 3 s | at most 1.10 | `make accept-trk-loss` |
+| dynamics at 40 dB-Hz and 1 g (51.53 Hz/s), 20 trials (seeds 7401 to 7420) | TRACK held for 3 s after the first TRACK in 15 of 20 trials. In the other 5 the channel went back to PULL_IN once. | every trial | `make accept-trk-dyn` |
+| loss of signal, 35 to 50 dB-Hz, signal off 300 ms after the first TRACK, 20 trials (seeds 7501 to 7520) | LOST (WEAK) in every trial, 103 ms to 136 ms after the stop, none before it | within 239 ms (interface datasheet, 4.3) | `make accept-trk-lost` |
+| LOST while a 35 dB-Hz signal is present, steady-state trials | 1 of 24 (seed 7218, handover error -243.8 Hz, LOST from PULL_IN without reaching TRACK) | never | `make accept-trk-steady` |
 | double-precision correlator sums against NumPy, 13 integrations | largest difference 1.5e-7 | | `make test-trk_numpy` |
 | standard cells of the bank, SRAM macros excluded | 52,675 | under 30,000 | `make synth-trk` |
 | worst slow-corner setup slack at 65.472 MHz, netlist before placement | +3.22 ns | no negative slack | `make synth-trk` |
@@ -185,7 +193,12 @@ Each line names an open item and its reason.
 - RES_* reads reach the 4-wait-state limit of the specification when they meet a result write and a job take, which leaves no margin.
 - The tracking bank synthesizes to 52,675 standard cells against the limit of 30,000 (`make synth-trk`). One area rework of each of its correlator, loop engine and registers brought it down from 80,373. The largest remaining items are the six adder trees and the per-slot lane constants of the correlator, the flops and multiplier of the loop engine, and the coefficient sets held in flops, which cost about 4,000 cells in ga_trk_regs.
 - The tracking bank has no layout, no gate-level test, no coverage measurement and no formal proof yet. `make pnr`, `make gl`, `make coverage` and `make formal` cover the acquisition engine only, and syn/trk/config.mk holds the synthesis settings only.
-- The performance runs of the tracking bank (pull-in, steady state, fixed-point loss, dynamics and loss of signal) have not been run, so the example coefficient sets of doc/trk_design.rst section 7 are neither tuned nor judged. With trk_single at seed 1102 the channel did not reach TRACK within 900 ms at 45 dB-Hz while the RTL and the model agreed, and other seeds reached it in 120 to 420 ms.
+- The performance runs of the tracking bank miss three of their five figures with the example sets (`make accept-trk`): pull-in 94% against 95%, steady-state carrier phase error 16.4 deg against 10 deg and code error 0.0511 chip against 0.05 chip, with one LOST while the signal was present, and TRACK dropped once in 5 of 20 dynamics trials. The fixed-point loss and loss-of-signal figures are met.
+- The 1 ms sets were retuned twice within the loop design formulas of doc/trk_design.rst section 7. The first sets had a four-quadrant FLL, which the navigation bit edges kick by about 13 Hz, and a third-order PLL and second-order FLL in PULL_IN, whose rate integrator winds up during pull-in and makes the tracking PLL slip after TRACK is entered. With them 79 of 100 pull-in trials reached TRACK within 500 ms (`make accept-trk-pullin` before its false-lock check) and the steady-state carrier error was 38.1 deg (`make accept-trk-steady`). The first retune made the FLL two-quadrant and varied the PLL and FLL bandwidths, on copies of the harness with the sets overridden. It brought pull-in to about 95% but left the steady-state carrier error near 38 deg, so it was not kept. The sets of section 7 are the second retune. The 20 ms sets were not changed and are not measured.
+- The remaining pull-in misses are false locks about 500 Hz off the truth from handover errors above 210 Hz, where the two-quadrant FLL of 1 ms integrations has its limit of 250 Hz. The steady-state and dynamics misses come mostly from channels that leave TRACK for PULL_IN. At 35 dB-Hz and 1 ms the phase lock ratio of the lock detector is estimated at about 0.78 against COS_THR of 0.6, so noise or a transient after TRACK is entered can fail 50 consecutive tests, and the lock detector settings were not retuned.
+- The performance runs use the 1 ms sets only, one channel and one signal per trial, noise at the quantizer threshold and a Doppler rate constant from the first sample. The fixed-point loss figure is taken over the trials in which both models reach TRACK within 3 s (19 of 24), because the double-precision model's pull-in differs. The short top-level runs of the scenarios check bit-exactness for 240 ms to 300 ms and do not judge the figures, so the figures carry over to the RTL only as far as those runs.
+- The mutant runs were not repeated after the change of the 1 ms sets, although every test they use drives the example sets. trk_single, trk_multi, trk_edges, trk_regs, trk_late and trk_model pass with the new sets, and trk_single at seed 1102, where the first sets did not reach TRACK within 900 ms, reaches it at 150 ms.
+- The five trk_perf tests add about 2.5 minutes of wall time to `make test`.
 - No tracking bank test yet issues a command in the window where either outcome is allowed or too late, meets the CMD_BUSY refusal, drives an overrun or resets the bank in mid-traffic. The model's overrun is exact only when no queue entry is pending.
 - trk_cordic_2lsb fails and is registered as an expected failure. The CORDIC as specified (14 iterations, rounded angle table) is up to 3.6 LSB (0.02 degrees) from atan2 at full scale, against the 2 LSB the test asks. The specification gives no bound, and trk_model checks the 4 LSB that the table rounding allows.
 - trk_multi runs 48 channels, but the signal generator holds 16 signals, so 32 of the channels track PRNs with no signal present.
