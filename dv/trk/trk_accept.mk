@@ -6,7 +6,8 @@ TRK_ACCEPT_DIR  := $(BUILD)/trk_accept
 TRK_ACCEPT_BIN  := $(TRK_ACCEPT_DIR)/trk_perf
 TRK_ACCEPT_SRC  := dv/trk/accept/trk_perf.c dv/trk/model/ga_trk_model.c \
                    dv/trk/model/ga_trk_siggen.c
-TRK_ACCEPT_RUNS := pullin steady fxp dyn lost
+TRK_ACCEPT_RUNS := accept-trk-pullin accept-trk-steady accept-trk-loss accept-trk-dyn \
+                   accept-trk-lost
 
 .PHONY: accept-trk accept-trk-pullin accept-trk-steady accept-trk-loss accept-trk-dyn \
         accept-trk-lost
@@ -47,7 +48,6 @@ accept-trk-lost: $(TRK_ACCEPT_BIN)
 accept-trk: $(TRK_ACCEPT_BIN)
 	@status=0; \
 	for run in $(TRK_ACCEPT_RUNS); do \
-	  $(MAKE) --no-print-directory accept-trk-$$( [ $$run = fxp ] && echo loss || echo $$run ) \
-	    || status=1; \
+	  $(MAKE) --no-print-directory $$run || status=1; \
 	done; \
 	exit $$status
