@@ -198,7 +198,7 @@ Each line names an open item and its reason.
 - The remaining pull-in misses are false locks about 500 Hz off the truth from handover errors above 210 Hz, where the two-quadrant FLL of 1 ms integrations has its limit of 250 Hz. The steady-state and dynamics misses come mostly from channels that leave TRACK for PULL_IN. At 35 dB-Hz and 1 ms the phase lock ratio of the lock detector is estimated at about 0.78 against COS_THR of 0.6, so noise or a transient after TRACK is entered can fail 50 consecutive tests, and the lock detector settings were not retuned.
 - The performance runs use the 1 ms sets only, one channel and one signal per trial, noise at the quantizer threshold and a Doppler rate constant from the first sample. The fixed-point loss figure is taken over the trials in which both models reach TRACK within 3 s (19 of 24), because the double-precision model's pull-in differs. The short top-level runs of the scenarios check bit-exactness for 240 ms to 300 ms and do not judge the figures, so the figures carry over to the RTL only as far as those runs.
 - The mutant runs were not repeated after the change of the 1 ms sets, although every test they use drives the example sets. trk_single, trk_multi, trk_edges, trk_regs, trk_late and trk_model pass with the new sets, and trk_single at seed 1102, where the first sets did not reach TRACK within 900 ms, reaches it at 150 ms.
-- The five trk_perf tests add about 2.5 minutes of wall time to `make test`.
+- The five trk_perf tests add about 2 minutes of wall time to `make test` (14 s to 30 s each).
 - No tracking bank test yet issues a command in the window where either outcome is allowed or too late, meets the CMD_BUSY refusal, drives an overrun or resets the bank in mid-traffic. The model's overrun is exact only when no queue entry is pending.
 - trk_cordic_2lsb fails and is registered as an expected failure. The CORDIC as specified (14 iterations, rounded angle table) is up to 3.6 LSB (0.02 degrees) from atan2 at full scale, against the 2 LSB the test asks. The specification gives no bound, and trk_model checks the 4 LSB that the table rounding allows.
 - trk_multi runs 48 channels, but the signal generator holds 16 signals, so 32 of the channels track PRNs with no signal present.
