@@ -12,6 +12,7 @@ class trk_tests extends trk_env;
       "trk_regs":   test_regs();
       "trk_late":   test_late();
       "trk_traffic": test_traffic();
+      "trk_perf_pullin", "trk_perf_steady", "trk_perf_fxp", "trk_perf_dyn", "trk_perf_lost": run_perf(name);
       default:      fail_now({"unknown test ", name});
     endcase
   endtask
@@ -952,5 +953,6 @@ class trk_tests extends trk_env;
   endtask
 
   `include "tb_trk_tests_traffic.svh"
+  `include "tb_trk_tests_perf.svh"
 
 endclass
