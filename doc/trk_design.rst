@@ -98,11 +98,11 @@ slots 0 to 47 in order. The slot of a channel that is not live (IDLE or
 LOST in the loop engine) reads nothing and takes at most 2 cycles. The
 slot of a live channel reads the channel's three control rows and, if the
 channel has started, its channel state rows, processes the words of the
-block that the channel uses and writes its state back. The next channel's
-rows are loaded while a slot runs, and its control rows are read only
-once the loop engine has no integration or command of that channel
-pending (the interlock of 4.1). The set-complete marker follows slot 47 of
-a block that holds a TIC.
+block that the channel uses and writes its state back. The rows of the
+next channel are read once the previous slot has written its state back,
+and its control rows are read only once the loop engine has no
+integration or command of that channel pending (the interlock of 4.1).
+The set-complete marker follows slot 47 of a block that holds a TIC.
 
 The correlator is busy from the handover of a block until its last slot
 has been written back and its last queue entry sent.

@@ -3,7 +3,12 @@ rtl/lib/ga_reset_sync.v
 rtl/lib/ga_sram_1p.v
 rtl/trk/ga_trk_buf.v
 rtl/trk/ga_trk_corr_code.v
+rtl/trk/ga_trk_corr_front.v
 rtl/trk/ga_trk_corr_lanes.v
+rtl/trk/ga_trk_corr_queue.v
+rtl/trk/ga_trk_corr_slot.v
+rtl/trk/ga_trk_corr_snap.v
+rtl/trk/ga_trk_corr_tic.v
 rtl/trk/ga_trk_corr.v
 rtl/trk/ga_trk_loop_cordic.v
 rtl/trk/ga_trk_loop_div.v

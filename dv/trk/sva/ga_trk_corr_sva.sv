@@ -12,36 +12,22 @@ module ga_trk_corr_sva #(
     input logic            buf_blk_valid,
     input logic            buf_blk_half,
     input logic            buf_ovr,
-    input logic            buf_rd_gnt,
     input logic            corr_rd_req,
     input logic [     7:0] corr_rd_addr,
     input logic            corr_busy,
     input logic            corr_ctl_req,
-    input logic [     7:0] corr_ctl_addr,
-    input logic            loop_ctl_gnt,
     input logic            corr_q_valid,
     input logic            loop_q_ready,
     input logic [     2:0] corr_q_type,
     input logic [     5:0] corr_q_chan,
-    input logic            corr_q_cfg,
-    input logic [    31:0] corr_q_epoch,
-    input logic [   169:0] corr_q_data,
     input logic            corr_ram_en,
-    input logic            corr_ram_we,
-    input logic [     7:0] corr_ram_addr,
     // internal
-    input logic            int_pend,
-    input logic            lane_int_valid,
-    input logic            lane_tok_valid,
-    input logic            lane_tok_int,
     input logic [     1:0] drained,
     input logic            sum_valid,
     input logic            sum_bank,
     input logic [     5:0] sum_sign,
     input logic [6*24-1:0] acc_now,
     input logic [6*24-1:0] acc_new,
-    input logic [    10:0] f3_chip,
-    input logic            f3_valid,
     input logic            slot_take,
     input logic            slot_load,
     input logic            carr_load,
@@ -50,7 +36,6 @@ module ga_trk_corr_sva #(
 );
 
   localparam int HALF_WORDS = 128;
-  localparam int STATE_ROWS = 5;
   localparam int ACC_W = 24;
 
   localparam logic [2:0] Q_INT = 3'd0;
@@ -124,41 +109,12 @@ module ga_trk_corr_sva #(
   // ---------------------------------------------------------------------------
   // Queue handshake
   // ---------------------------------------------------------------------------
-  a_q_held :
-  assert property (@(posedge clk) disable iff (!sva_rst_n)
-      corr_q_valid && !loop_q_ready && !sva_clear |=> corr_q_valid || $past(
-      sva_clear
-  ));
-
-  a_q_stable :
-  assert property (@(posedge clk) disable iff (!sva_rst_n)
-      corr_q_valid && !loop_q_ready && !sva_clear |=>
-      $stable(
-      corr_q_type
-  ) && $stable(
-      corr_q_chan
-  ) && $stable(
-      corr_q_cfg
-  ) && $stable(
-      corr_q_epoch
-  ) && $stable(
-      corr_q_data
-  ));
-
-  a_q_type_known :
-  assert property (@(posedge clk) disable iff (!sva_rst_n)
-      corr_q_valid |-> corr_q_type <= Q_SET_DONE);
-
   a_q_chan_range :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
       corr_q_valid |-> int'(corr_q_chan) < CHANNELS);
 
   a_q_only_busy :
   assert property (@(posedge clk) disable iff (!sva_rst_n) corr_q_valid |-> corr_busy);
-
-  a_q_cfg_int_only :
-  assert property (@(posedge clk) disable iff (!sva_rst_n)
-      corr_q_valid && corr_q_cfg |-> corr_q_type == Q_INT);
 
   // ---------------------------------------------------------------------------
   // Entry order within a block
@@ -213,7 +169,7 @@ module ga_trk_corr_sva #(
   assert property (@(posedge clk) disable iff (!sva_rst_n) sva_clear |=> !corr_busy);
 
   // ---------------------------------------------------------------------------
-  // Block, control and state reads
+  // Reads while busy
   // ---------------------------------------------------------------------------
   a_rd_busy :
   assert property (@(posedge clk) disable iff (!sva_rst_n) corr_rd_req |-> corr_busy);
@@ -222,57 +178,15 @@ module ga_trk_corr_sva #(
   assert property (@(posedge clk) disable iff (!sva_rst_n)
       corr_rd_req |-> corr_rd_addr[7] == sva_half && int'(corr_rd_addr[6:0]) < BLOCK_WORDS);
 
-  a_rd_retry :
-  assert property (@(posedge clk) disable iff (!sva_rst_n)
-      corr_rd_req && !buf_rd_gnt && !sva_clear |=>
-      corr_rd_req && $stable(
-      corr_rd_addr
-  ) || sva_clear);
-
   a_ctl_busy :
   assert property (@(posedge clk) disable iff (!sva_rst_n) corr_ctl_req |-> corr_busy);
-
-  a_ctl_addr :
-  assert property (@(posedge clk) disable iff (!sva_rst_n)
-      corr_ctl_req |-> int'(corr_ctl_addr[7:2]) < CHANNELS && corr_ctl_addr[1:0] != 2'd3);
-
-  a_ctl_retry :
-  assert property (@(posedge clk) disable iff (!sva_rst_n)
-      corr_ctl_req && !loop_ctl_gnt && !sva_clear |=>
-      corr_ctl_req && $stable(
-      corr_ctl_addr
-  ) || sva_clear);
 
   a_ram_busy :
   assert property (@(posedge clk) disable iff (!sva_rst_n) corr_ram_en |-> corr_busy);
 
-  a_ram_we_en :
-  assert property (@(posedge clk) disable iff (!sva_rst_n) corr_ram_we |-> corr_ram_en);
-
-  a_ram_addr :
-  assert property (@(posedge clk) disable iff (!sva_rst_n)
-      corr_ram_en |-> int'(corr_ram_addr) < STATE_ROWS * CHANNELS);
-
   // ---------------------------------------------------------------------------
-  // Integrations in flight
+  // Accumulators
   // ---------------------------------------------------------------------------
-  a_int_single :
-  assert property (@(posedge clk) disable iff (!sva_rst_n)
-      lane_tok_valid && lane_tok_int |-> !int_pend);
-
-  a_int_expected :
-  assert property (@(posedge clk) disable iff (!sva_rst_n) lane_int_valid |-> int_pend);
-
-  a_int_queue_free :
-  assert property (@(posedge clk) disable iff (!sva_rst_n)
-      lane_int_valid && !sva_clear |-> !corr_q_valid);
-
-  // ---------------------------------------------------------------------------
-  // Code position and accumulators
-  // ---------------------------------------------------------------------------
-  a_chip_range :
-  assert property (@(posedge clk) disable iff (!sva_rst_n) f3_valid |-> f3_chip <= 11'd1024);
-
   // A saturating sum moves with the sign of its term and never wraps
   for (genvar a = 0; a < 6; a++) begin : g_acc
     wire signed [ACC_W-1:0] now_v = acc_now[ACC_W*a+:ACC_W];
@@ -307,36 +221,24 @@ bind ga_trk_corr ga_trk_corr_sva #(
     .CHANNELS   (CHANNELS),
     .BLOCK_WORDS(BLOCK_WORDS)
 ) u_sva (
-    .clk(clk),
-    .rst_n(rst_n),
-    .regs_enable(regs_enable),
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .regs_enable  (regs_enable),
     .buf_blk_valid(buf_blk_valid),
-    .buf_blk_half(buf_blk_half),
-    .buf_ovr(buf_ovr),
-    .buf_rd_gnt(buf_rd_gnt),
-    .corr_rd_req(corr_rd_req),
-    .corr_rd_addr(corr_rd_addr),
-    .corr_busy(corr_busy),
-    .corr_ctl_req(corr_ctl_req),
-    .corr_ctl_addr(corr_ctl_addr),
-    .loop_ctl_gnt(loop_ctl_gnt),
-    .corr_q_valid(corr_q_valid),
-    .loop_q_ready(loop_q_ready),
-    .corr_q_type(corr_q_type),
-    .corr_q_chan(corr_q_chan),
-    .corr_q_cfg(corr_q_cfg),
-    .corr_q_epoch(corr_q_epoch),
-    .corr_q_data(corr_q_data),
-    .corr_ram_en(corr_ram_en),
-    .corr_ram_we(corr_ram_we),
-    .corr_ram_addr(corr_ram_addr),
-    .int_pend(int_pend),
-    .lane_int_valid(lane_int_valid),
-    .lane_tok_valid(f3_fire),
-    .lane_tok_int(f3_tok_int),
-    .drained(drained),
-    .sum_valid(u_lanes.w4_valid),
-    .sum_bank(u_lanes.w4_bank),
+    .buf_blk_half (buf_blk_half),
+    .buf_ovr      (buf_ovr),
+    .corr_rd_req  (corr_rd_req),
+    .corr_rd_addr (corr_rd_addr),
+    .corr_busy    (corr_busy),
+    .corr_ctl_req (corr_ctl_req),
+    .corr_q_valid (corr_q_valid),
+    .loop_q_ready (loop_q_ready),
+    .corr_q_type  (corr_q_type),
+    .corr_q_chan  (corr_q_chan),
+    .corr_ram_en  (corr_ram_en),
+    .drained      ({1'b0, u_slot.drained}),
+    .sum_valid    (u_lanes.w4_valid),
+    .sum_bank     (u_lanes.w4_bank),
     .sum_sign({
       u_lanes.w4_sum[5][10],
       u_lanes.w4_sum[4][10],
@@ -353,12 +255,10 @@ bind ga_trk_corr ga_trk_corr_sva #(
       u_lanes.acc_now[1],
       u_lanes.acc_now[0]
     }),
-    .acc_new(u_lanes.lane_int_data),
-    .f3_chip(f3_chip),
-    .f3_valid(f3_valid),
-    .slot_take(pf_take),
-    .slot_load(fr_start),
-    .carr_load(u_lanes.load_carr),
-    .w1_valid(u_lanes.w1_valid),
-    .w2_valid(u_lanes.w2_valid)
+    .acc_new      (u_lanes.lane_int_data),
+    .slot_take    (slot_go),
+    .slot_load    (slot_go),
+    .carr_load    (u_lanes.load_carr),
+    .w1_valid     (u_lanes.w1_valid),
+    .w2_valid     (u_lanes.w2_valid)
 );

@@ -1,0 +1,145 @@
+// =============================================================================
+// ga_trk_corr_slot_sva.sv : slot schedule and state RAM checks
+// =============================================================================
+
+module ga_trk_corr_slot_sva #(
+    parameter int CHANNELS = 48
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       slot_clear,
+    input logic       corr_ctl_req,
+    input logic [7:0] corr_ctl_addr,
+    input logic       loop_ctl_gnt,
+    input logic       corr_ram_en,
+    input logic       corr_ram_we,
+    input logic [7:0] corr_ram_addr,
+    input logic       slot_go,
+    input logic       slot_front_empty,
+    input logic       slot_int_pend,
+    input logic       slot_start_step,
+    input logic       slot_cmd_push,
+    input logic       slot_snap_push,
+    input logic       slot_snap_ready,
+    input logic       slot_q_free,
+    input logic [2:0] slot_act,
+    input logic [2:0] lane_acc_wr_rows,
+    input logic       lane_last_valid,
+    input logic       drained,
+    input logic       cmd_done
+);
+
+  localparam int STATE_ROWS = 5;
+
+  localparam logic [2:0] ACT_RUN = 3'd2;
+  localparam logic [2:0] ACT_START = 3'd3;
+
+  // ---------------------------------------------------------------------------
+  // Check enable
+  // ---------------------------------------------------------------------------
+  logic sva_reset_seen = 1'b0;
+  logic sva_rst_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_reset_seen <= 1'b1;
+    end
+  end
+
+  assign sva_rst_n = rst_n & sva_reset_seen;
+
+  // ---------------------------------------------------------------------------
+  // Control and state rows
+  // ---------------------------------------------------------------------------
+  a_ctl_addr :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      corr_ctl_req |-> int'(corr_ctl_addr[7:2]) < CHANNELS && corr_ctl_addr[1:0] != 2'd3);
+
+  a_ctl_retry :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      corr_ctl_req && !loop_ctl_gnt && !slot_clear |=>
+      corr_ctl_req && $stable(
+      corr_ctl_addr
+  ) || slot_clear);
+
+  a_ram_we_en :
+  assert property (@(posedge clk) disable iff (!sva_rst_n) corr_ram_we |-> corr_ram_en);
+
+  a_ram_addr :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      corr_ram_en |-> int'(corr_ram_addr) < STATE_ROWS * CHANNELS);
+
+  // Only a running or starting channel has its state written back, and only
+  // once its words are through the front.
+  a_ram_write_slot :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      corr_ram_we |-> (slot_act == ACT_RUN || slot_act == ACT_START) && slot_front_empty);
+
+  a_acc_rows_onehot :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      lane_acc_wr_rows != 3'b111 |-> $onehot0(lane_acc_wr_rows));
+
+  // ---------------------------------------------------------------------------
+  // Slot start
+  // ---------------------------------------------------------------------------
+  a_go_empty :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      slot_go |-> slot_front_empty && !slot_int_pend);
+
+  a_go_act :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      slot_go |-> slot_act inside {3'd2, 3'd3, 3'd4});
+
+  a_step_start :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      slot_start_step |-> slot_act == ACT_START);
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+  a_push_one :
+  assert property (@(posedge clk) disable iff (!sva_rst_n) !(slot_cmd_push && slot_snap_push));
+
+  a_push_free :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      slot_cmd_push || slot_snap_push |-> slot_q_free && !slot_int_pend);
+
+  a_snap_ready :
+  assert property (@(posedge clk) disable iff (!sva_rst_n) slot_snap_push |-> slot_snap_ready);
+
+  a_snap_after_cmd :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      slot_snap_push && slot_act != ACT_RUN |-> cmd_done);
+
+  a_drained_once :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      lane_last_valid && !slot_clear |-> !drained);
+
+endmodule
+
+bind ga_trk_corr_slot ga_trk_corr_slot_sva #(
+    .CHANNELS(CHANNELS)
+) u_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .slot_clear      (slot_clear),
+    .corr_ctl_req    (corr_ctl_req),
+    .corr_ctl_addr   (corr_ctl_addr),
+    .loop_ctl_gnt    (loop_ctl_gnt),
+    .corr_ram_en     (corr_ram_en),
+    .corr_ram_we     (corr_ram_we),
+    .corr_ram_addr   (corr_ram_addr),
+    .slot_go         (slot_go),
+    .slot_front_empty(slot_front_empty),
+    .slot_int_pend   (slot_int_pend),
+    .slot_start_step (slot_start_step),
+    .slot_cmd_push   (slot_cmd_push),
+    .slot_snap_push  (slot_snap_push),
+    .slot_snap_ready (slot_snap_ready),
+    .slot_q_free     (slot_q_free),
+    .slot_act        (slot_act),
+    .lane_acc_wr_rows(lane_acc_wr_rows),
+    .lane_last_valid (lane_last_valid),
+    .drained         (drained),
+    .cmd_done        (cmd_done)
+);
