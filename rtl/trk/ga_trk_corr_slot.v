@@ -189,6 +189,7 @@ module ga_trk_corr_slot #(
   reg                arm_next;
 
   wire [(1<<CW)-1:0] live;
+  wire               ctl_req;
   wire               ctl_fire;
   wire               ram_read;
   wire               ram_write;
@@ -202,7 +203,8 @@ module ga_trk_corr_slot #(
   wire               snap_next;
 
   assign live = {{((1 << CW) - CHANNELS) {1'b0}}, loop_live};
-  assign ctl_fire = (sl_state == SL_CTL) && loop_ctl_gnt;
+  assign ctl_req = ((sl_state == SL_SLOT) && live[chan]) || (sl_state == SL_CTL);
+  assign ctl_fire = ctl_req && loop_ctl_gnt;
   assign write_back = (act == ACT_RUN) || (act == ACT_START);
   assign ram_read = (sl_state == SL_STATE);
   assign ram_write  = ((sl_state == SL_DRAIN) && write_back && (ram_row < 3'd2)) ||
@@ -327,9 +329,11 @@ module ga_trk_corr_slot #(
           snap      <= 1'b0;
           cmd_done  <= 1'b0;
           snap_done <= 1'b0;
-          ctl_row   <= 2'd0;
           if (live[chan]) begin
             sl_state <= SL_CTL;
+            if (loop_ctl_gnt) begin
+              ctl_row <= 2'd1;
+            end
           end else if (last_chan) begin
             sl_state <= SL_DONE;
           end else begin
@@ -340,6 +344,7 @@ module ga_trk_corr_slot #(
           if (loop_ctl_gnt) begin
             ctl_row <= ctl_row + 1'b1;
             if (ctl_row == 2'd2) begin
+              ctl_row  <= 2'd0;
               sl_state <= SL_CTL_WAIT;
             end
           end
@@ -348,10 +353,14 @@ module ga_trk_corr_slot #(
           ram_row  <= 3'd0;
           sl_state <= (ctl_op == GA_TRK_OP_START) ? SL_DECIDE : SL_STATE;
         end
+        // The arm bit of row 2 is in the front by the last read.
         SL_STATE: begin
           ram_row <= ram_row + 1'b1;
           if (ram_row == 3'd4) begin
-            sl_state <= SL_DECIDE;
+            act      <= act_next;
+            cfg      <= cfg_next;
+            arm      <= arm_next;
+            sl_state <= (act_next == ACT_LATE) ? SL_PUSH : SL_GO;
           end
         end
         SL_DECIDE: begin
@@ -399,6 +408,12 @@ module ga_trk_corr_slot #(
           ram_row <= ram_row + 1'b1;
           if (ram_row == 3'd4) begin
             sl_state <= SL_PUSH;
+            if (tail_done) begin
+              sl_state <= last_chan ? SL_DONE : SL_SLOT;
+              if (!last_chan) begin
+                chan <= chan + 1'b1;
+              end
+            end
           end
         end
         SL_PUSH: begin
@@ -420,6 +435,7 @@ module ga_trk_corr_slot #(
       endcase
       if (slot_clear) begin
         sl_state <= SL_IDLE;
+        ctl_row  <= 2'd0;
         ctl_rd_d <= 1'b0;
         st_rd_d  <= 1'b0;
       end
@@ -431,7 +447,7 @@ module ga_trk_corr_slot #(
   // ---------------------------------------------------------------------------
   // Control rows
   // ---------------------------------------------------------------------------
-  assign corr_ctl_req = (sl_state == SL_CTL);
+  assign corr_ctl_req = ctl_req;
   assign corr_ctl_addr = {chan, ctl_row};
 
   // ---------------------------------------------------------------------------

@@ -7,6 +7,7 @@ module ga_trk_corr_front_sva (
     input logic        rst_n,
     input logic        front_clear,
     input logic        front_row_load,
+    input logic [ 2:0] front_row,
     input logic        front_words_load,
     input logic        front_frac_load,
     input logic        front_start_setup,
@@ -51,9 +52,11 @@ module ga_trk_corr_front_sva (
       front_row_load || front_words_load || front_frac_load || front_start_setup ||
       front_start_step || front_go |-> front_empty);
 
+  // The last sum row may arrive with the start, as it goes to the lanes only.
   a_go_alone :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
-      front_go |-> !front_row_load && !front_start_setup && !front_start_step);
+      front_go |-> !(front_row_load && front_row <= 3'd2) && !front_start_setup &&
+      !front_start_step);
 
   a_go_fills :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
@@ -103,6 +106,7 @@ bind ga_trk_corr_front ga_trk_corr_front_sva u_sva (
     .rst_n            (rst_n),
     .front_clear      (front_clear),
     .front_row_load   (front_row_load),
+    .front_row        (front_row),
     .front_words_load (front_words_load),
     .front_frac_load  (front_frac_load),
     .front_start_setup(front_start_setup),
