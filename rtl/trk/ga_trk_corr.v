@@ -133,8 +133,14 @@ module ga_trk_corr #(
   wire                 snap_ready;
   wire [         31:0] snap_epoch;
   wire [          9:0] snap_chip;
-  wire [         63:0] snap_carr;
-  wire [         31:0] snap_frac;
+  wire                 snap_stall;
+  wire                 snap_wr;
+  wire                 snap_wr_row;
+  wire                 snap_load;
+  wire                 snap_loaded;
+  wire                 snap_step;
+  wire                 snap_step4;
+  wire [          1:0] frac_carry;
 
   wire                 q_free;
   wire                 q_busy;
@@ -241,6 +247,10 @@ module ga_trk_corr #(
       .lane_acc_rd_data(lane_acc_rd_data),
       .lane_last_valid (lane_last_valid),
       .slot_snap_ready (snap_ready),
+      .slot_snap_wr    (snap_wr),
+      .slot_snap_wr_row(snap_wr_row),
+      .slot_snap_load  (snap_load),
+      .slot_snap_loaded(snap_loaded),
       .slot_q_free     (q_free),
       .slot_cmd_push   (cmd_push),
       .slot_cmd_type   (cmd_type),
@@ -266,6 +276,10 @@ module ga_trk_corr #(
       .front_start_step (start_step),
       .front_start_len  (start_len),
       .front_start_bp   (start_bp),
+      .front_stall      (snap_stall),
+      .front_snap_load  (snap_load),
+      .front_snap_step  (snap_step),
+      .front_snap_step4 (snap_step4),
       .front_go         (slot_go),
       .front_act        (slot_act),
       .front_pos        (slot_pos),
@@ -291,6 +305,7 @@ module ga_trk_corr #(
       .front_empty      (front_empty),
       .front_code_adv   (code_adv),
       .front_code_step  (code_step),
+      .front_frac_carry (frac_carry),
       .front_carr_word  (carr_word),
       .front_code_word  (code_word),
       .front_carr       (front_carr),
@@ -371,28 +386,29 @@ module ga_trk_corr #(
   // Snapshot
   // ---------------------------------------------------------------------------
   ga_trk_corr_snap u_snap (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .snap_clear    (corr_clear),
-      .snap_go       (slot_go),
-      .snap_on       (slot_snap),
-      .snap_tic_pos  (tic_pos),
-      .snap_carr_word(carr_word),
-      .snap_code_word(code_word),
-      .snap_f0_valid (f0_valid),
-      .snap_f0_word  (f0_word),
-      .snap_f0_carr  (front_carr),
-      .snap_f0_frac  (front_frac),
-      .snap_f3_valid (f3_valid),
-      .snap_f3_word  (f3_word),
-      .snap_f3_pass  (f3_pass),
-      .snap_f3_chip  (f3_chip),
-      .snap_f3_epoch (f3_epoch),
-      .snap_ready    (snap_ready),
-      .snap_epoch    (snap_epoch),
-      .snap_chip     (snap_chip),
-      .snap_carr     (snap_carr),
-      .snap_frac     (snap_frac)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .snap_clear     (corr_clear),
+      .snap_go        (slot_go),
+      .snap_on        (slot_snap),
+      .snap_tic_pos   (tic_pos),
+      .snap_f0_valid  (f0_valid),
+      .snap_f0_word   (f0_word),
+      .snap_f3_valid  (f3_valid),
+      .snap_f3_word   (f3_word),
+      .snap_f3_pass   (f3_pass),
+      .snap_f3_chip   (f3_chip),
+      .snap_f3_epoch  (f3_epoch),
+      .snap_frac_carry(frac_carry),
+      .snap_stall     (snap_stall),
+      .snap_wr        (snap_wr),
+      .snap_wr_row    (snap_wr_row),
+      .snap_loaded    (snap_loaded),
+      .snap_step      (snap_step),
+      .snap_step4     (snap_step4),
+      .snap_ready     (snap_ready),
+      .snap_epoch     (snap_epoch),
+      .snap_chip      (snap_chip)
   );
 
   // ---------------------------------------------------------------------------
@@ -411,7 +427,7 @@ module ga_trk_corr #(
       .q_cmd_type  (cmd_type),
       .q_snap_push (snap_push),
       .q_snap_epoch(snap_epoch),
-      .q_snap_data ({snap_chip, code_word, carr_word, snap_carr, snap_frac}),
+      .q_snap_data ({snap_chip, code_word, carr_word, front_carr, front_frac}),
       .q_set_req   (blk_set_req),
       .q_set_load  (q_set_load),
       .q_free      (q_free),

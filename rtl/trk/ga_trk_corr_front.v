@@ -18,6 +18,11 @@ module ga_trk_corr_front #(
     // start state
     input  wire        front_start_setup,
     input  wire        front_start_step,
+    // snapshot steps
+    input  wire        front_stall,
+    input  wire        front_snap_load,
+    input  wire        front_snap_step,
+    input  wire        front_snap_step4,
     input  wire [ 2:0] front_start_len,
     input  wire [ 4:0] front_start_bp,
     // slot constants
@@ -49,6 +54,7 @@ module ga_trk_corr_front #(
     // code generator
     output wire        front_code_adv,
     output wire [ 1:0] front_code_step,
+    output wire [ 1:0] front_frac_carry,
     // state
     output wire [31:0] front_carr_word,
     output wire [31:0] front_code_word,
@@ -149,7 +155,8 @@ module ga_trk_corr_front #(
   // Front stage 0: lane-0 NCO state of the next word
   // ---------------------------------------------------------------------------
   // A START step subtracts the words once from the same adders, so that k0
-  // steps leave the state of lane 0 of the start word.
+  // steps leave the state of lane 0 of the start word. A snapshot step adds
+  // one or four times the words.
   reg  [ WORD_W-1:0] f0_frac;
   reg  [PHASE_W-1:0] f0_carr;
   reg  [     WW-1:0] f0_word;
@@ -163,24 +170,33 @@ module ga_trk_corr_front #(
 
   wire               f_adv;
   wire               f0_step;
+  wire               one_step;
+  wire [PHASE_W-1:0] carr_word_ext;
+  wire [PHASE_W-1:0] carr_base;
+  wire [  SUM_W-1:0] code_base;
   wire [PHASE_W-1:0] carr_term;
   wire [  SUM_W-1:0] code_term;
   wire [PHASE_W-1:0] f0_carr_next;
   wire [  SUM_W-1:0] f0_sum;
 
-  assign carr_term = front_start_step ? ~{{WORD_W{carr_word[WORD_W-1]}}, carr_word} :
-      {{(WORD_W - 4) {carr_word[WORD_W-1]}}, carr_word, 4'd0};
-  assign code_term = front_start_step ? {2'b11, ~code_word} : {code_word[WORD_W-3:0], 4'd0};
+  assign one_step = front_start_step || front_snap_step;
+  assign carr_word_ext = {{WORD_W{carr_word[WORD_W-1]}}, carr_word};
+  assign carr_base = one_step ? carr_word_ext :
+      (front_snap_step4 ? {carr_word_ext[PHASE_W-3:0], 2'd0} : {carr_word_ext[PHASE_W-5:0], 4'd0});
+  assign code_base = one_step ? {2'b00, code_word} :
+      (front_snap_step4 ? {code_word, 2'd0} : {code_word[WORD_W-3:0], 4'd0});
+  assign carr_term = carr_base ^ {PHASE_W{front_start_step}};
+  assign code_term = code_base ^ {SUM_W{front_start_step}};
   assign f0_carr_next = f0_carr + carr_term + {{(PHASE_W - 1) {1'b0}}, front_start_step};
   assign f0_sum = {2'b00, f0_frac} + code_term + {{(SUM_W - 1) {1'b0}}, front_start_step};
-  assign f0_step = front_start_step || (f_adv && f0_valid);
+  assign f0_step = front_start_step || front_snap_step || front_snap_step4 || (f_adv && f0_valid);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       f0_frac <= {WORD_W{1'b0}};
       f0_carr <= {PHASE_W{1'b0}};
     end else begin
-      if (front_row_load && front_row == 3'd0) begin
+      if ((front_row_load || front_snap_load) && front_row == 3'd0) begin
         f0_carr <= front_row_rdata;
       end else if (front_start_setup) begin
         f0_carr <= {PHASE_W{1'b0}};
@@ -189,7 +205,7 @@ module ga_trk_corr_front #(
       end
       if (front_frac_load) begin
         f0_frac <= front_ctl_rdata[GA_TRK_CR_FRAC+:WORD_W];
-      end else if (front_row_load && front_row == 3'd1) begin
+      end else if ((front_row_load || front_snap_load) && front_row == 3'd1) begin
         f0_frac <= front_row_rdata[WORD_W-1:0];
       end else if (f0_step) begin
         f0_frac <= f0_sum[WORD_W-1:0];
@@ -315,10 +331,10 @@ module ga_trk_corr_front #(
   // One integration at a time, into an empty queue register, so that
   // entries keep their order.
   assign f3_int_ok = !int_pend && !front_q_busy;
-  assign f3_req = f3_valid && (!f3_tok_int || f3_int_ok);
+  assign f3_req = f3_valid && !front_stall && (!f3_tok_int || f3_int_ok);
   assign f3_fire = f3_req && buf_rd_gnt;
   assign f3_done = f3_fire && (!f3_found || f3_pass);
-  assign f_adv = !f3_valid || f3_done;
+  assign f_adv = (!f3_valid || f3_done) && !front_stall;
   assign f3_chip_next = f3_chip + {{(CHIP_W - 2) {1'b0}}, f3_step} -
       (f3_found ? CHIP_LEN : {CHIP_W{1'b0}});
   assign start_borrow = f0_sum[WORD_W];
@@ -414,6 +430,7 @@ module ga_trk_corr_front #(
   assign front_empty       = !f0_valid && !f1_valid && !f3_valid;
   assign front_code_adv    = f3_done;
   assign front_code_step   = f3_step;
+  assign front_frac_carry  = f0_sum[SUM_W-1:WORD_W];
 
   assign front_carr_word   = carr_word;
   assign front_code_word   = code_word;

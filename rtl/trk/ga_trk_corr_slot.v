@@ -69,6 +69,10 @@ module ga_trk_corr_slot #(
     input  wire                lane_last_valid,
     // queue
     input  wire                slot_snap_ready,
+    input  wire                slot_snap_wr,
+    input  wire                slot_snap_wr_row,
+    output wire                slot_snap_load,
+    output wire                slot_snap_loaded,
     input  wire                slot_q_free,
     output wire                slot_cmd_push,
     output wire [         2:0] slot_cmd_type,
@@ -92,6 +96,8 @@ module ga_trk_corr_slot #(
   localparam [CW-1:0] LAST_CHAN = LAST_CHAN_I[CW-1:0];
   localparam [COUNT_W:0] BLOCK_SMP = {{(COUNT_W - 30) {1'b0}}, BLOCK_SMP_I[30:0]};
   localparam [17:0] OFS_CHIP = 18'h10000;
+  localparam integer SPARE_I = 5 * CHANNELS;
+  localparam [GA_TRK_RAM_AW-1:0] SPARE_BASE = SPARE_I[GA_TRK_RAM_AW-1:0];
 
   // Slot actions
   localparam [2:0] ACT_SKIP = 3'd0;
@@ -167,6 +173,8 @@ module ga_trk_corr_slot #(
   reg  [        2:0] ram_row;
   reg                st_rd_d;
   reg  [        2:0] st_row_d;
+  reg                snap_rd_d;
+  reg  [        1:0] snap_rd_row;
   reg  [        9:0] ctl_g2;
   reg  [        2:0] ctl_len;
   reg  [        4:0] ctl_bp;
@@ -193,6 +201,8 @@ module ga_trk_corr_slot #(
   wire               ctl_fire;
   wire               ram_read;
   wire               ram_write;
+  wire               snap_rd;
+  wire               rows_written;
   wire               write_back;
   wire               cmd_need;
   wire               tail;
@@ -207,6 +217,8 @@ module ga_trk_corr_slot #(
   assign ctl_fire = ctl_req && loop_ctl_gnt;
   assign write_back = (act == ACT_RUN) || (act == ACT_START);
   assign ram_read = (sl_state == SL_STATE);
+  assign rows_written = !write_back || (ram_row == 3'd2);
+  assign snap_rd = (sl_state == SL_DRAIN) && snap && rows_written && !snap_rd_row[1];
   assign ram_write  = ((sl_state == SL_DRAIN) && write_back && (ram_row < 3'd2)) ||
       (sl_state == SL_WRITE);
   assign last_chan = (chan == LAST_CHAN);
@@ -266,6 +278,8 @@ module ga_trk_corr_slot #(
       ram_row     <= 3'd0;
       st_rd_d     <= 1'b0;
       st_row_d    <= 3'd0;
+      snap_rd_d   <= 1'b0;
+      snap_rd_row <= 2'd0;
       ctl_g2      <= 10'd0;
       ctl_len     <= 3'd0;
       ctl_bp      <= 5'd0;
@@ -284,8 +298,13 @@ module ga_trk_corr_slot #(
       snap_done   <= 1'b0;
       dither      <= {DITHER_W{1'b0}};
     end else begin
-      ctl_rd_d <= ctl_fire;
-      st_rd_d  <= ram_read;
+      ctl_rd_d  <= ctl_fire;
+      st_rd_d   <= ram_read;
+      snap_rd_d <= snap_rd;
+      if (snap_rd) begin
+        st_row_d    <= {2'b00, snap_rd_row[0]};
+        snap_rd_row <= snap_rd_row + 1'b1;
+      end
       if (ctl_fire) begin
         ctl_row_d <= ctl_row;
       end
@@ -386,9 +405,10 @@ module ga_trk_corr_slot #(
           end
         end
         SL_GO: begin
-          snap     <= snap_next;
-          drained  <= 1'b0;
-          sl_state <= SL_RUN;
+          snap_rd_row <= 2'd0;
+          snap        <= snap_next;
+          drained     <= 1'b0;
+          sl_state    <= SL_RUN;
         end
         SL_RUN: begin
           ram_row <= 3'd0;
@@ -400,7 +420,7 @@ module ga_trk_corr_slot #(
           if (ram_write) begin
             ram_row <= ram_row + 1'b1;
           end
-          if (drained && (!write_back || ram_row == 3'd2)) begin
+          if (drained && rows_written && (!snap || snap_rd_row[1])) begin
             sl_state <= write_back ? SL_WRITE : SL_PUSH;
           end
         end
@@ -434,10 +454,11 @@ module ga_trk_corr_slot #(
         end
       endcase
       if (slot_clear) begin
-        sl_state <= SL_IDLE;
-        ctl_row  <= 2'd0;
-        ctl_rd_d <= 1'b0;
-        st_rd_d  <= 1'b0;
+        sl_state  <= SL_IDLE;
+        ctl_row   <= 2'd0;
+        ctl_rd_d  <= 1'b0;
+        st_rd_d   <= 1'b0;
+        snap_rd_d <= 1'b0;
       end
     end
   end
@@ -457,12 +478,19 @@ module ga_trk_corr_slot #(
   // first 16 bits of the sums, so it is written once the lanes are drained.
   reg  [GA_TRK_RAM_DW-1:0] wdata;
 
+  wire                     spare;
+  wire [              2:0] row_sel;
   wire [GA_TRK_RAM_AW-1:0] base;
 
-  assign base = {chan, 2'b00} + {2'b00, chan};
+  // The lane-0 phases of the TIC word go to two spare rows after the last
+  // channel, in the format of rows 0 and 1.
+  assign spare = slot_snap_wr || snap_rd;
+  assign row_sel = slot_snap_wr ? {2'b00, slot_snap_wr_row} :
+      (snap_rd ? {2'b00, snap_rd_row[0]} : ram_row);
+  assign base = spare ? SPARE_BASE : {chan, 2'b00} + {2'b00, chan};
 
   always @(*) begin
-    case (ram_row)
+    case (row_sel)
       3'd0: wdata = slot_carr;
       3'd1: wdata = {slot_epoch, slot_frac};
       3'd2: begin
@@ -483,9 +511,9 @@ module ga_trk_corr_slot #(
     endcase
   end
 
-  assign corr_ram_en    = ram_read | ram_write;
-  assign corr_ram_we    = ram_write;
-  assign corr_ram_addr  = base + {5'd0, ram_row};
+  assign corr_ram_en    = ram_read | ram_write | slot_snap_wr | snap_rd;
+  assign corr_ram_we    = ram_write | slot_snap_wr;
+  assign corr_ram_addr  = base + {5'd0, row_sel};
   assign corr_ram_wdata = wdata;
 
   // ---------------------------------------------------------------------------
@@ -499,6 +527,8 @@ module ga_trk_corr_slot #(
   assign slot_words_load = ctl_rd_d && (ctl_row_d == 2'd0);
   assign slot_frac_load = ctl_rd_d && (ctl_row_d == 2'd1);
   assign slot_row_load = st_rd_d;
+  assign slot_snap_load = snap_rd_d;
+  assign slot_snap_loaded = snap_rd_d && (st_row_d == 3'd1);
   assign slot_row = st_row_d;
   assign slot_start_setup = start_setup;
   assign slot_start_step = (sl_state == SL_INIT) && (init_count != pos[GA_TRK_LANE_W-1:0]);

@@ -30,6 +30,7 @@ module ga_trk_corr_slot_sva #(
 );
 
   localparam int STATE_ROWS = 5;
+  localparam int SPARE_ROWS = 2;
 
   localparam logic [2:0] ACT_RUN = 3'd2;
   localparam logic [2:0] ACT_START = 3'd3;
@@ -67,13 +68,25 @@ module ga_trk_corr_slot_sva #(
 
   a_ram_addr :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
-      corr_ram_en |-> int'(corr_ram_addr) < STATE_ROWS * CHANNELS);
+      corr_ram_en |-> int'(corr_ram_addr) < STATE_ROWS * CHANNELS + SPARE_ROWS);
+
+  // The spare rows are written during the words of a slot and read after
+  // them.
+  a_spare_write :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      corr_ram_we && int'(corr_ram_addr) >= STATE_ROWS * CHANNELS |-> !slot_front_empty);
+
+  a_spare_read :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      corr_ram_en && !corr_ram_we && int'(corr_ram_addr) >= STATE_ROWS * CHANNELS |->
+      slot_front_empty);
 
   // Only a running or starting channel has its state written back, and only
   // once its words are through the front.
   a_ram_write_slot :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
-      corr_ram_we |-> (slot_act == ACT_RUN || slot_act == ACT_START) && slot_front_empty);
+      corr_ram_we && int'(corr_ram_addr) < STATE_ROWS * CHANNELS |->
+      (slot_act == ACT_RUN || slot_act == ACT_START) && slot_front_empty);
 
   a_acc_rows_onehot :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
