@@ -156,7 +156,8 @@ module ga_trk_corr_front #(
   // ---------------------------------------------------------------------------
   // A START step subtracts the words once from the same adders, so that k0
   // steps leave the state of lane 0 of the start word. A snapshot step adds
-  // one or four times the words.
+  // one or four times the words. The sum is exact for code words below 2^30,
+  // as is the step of a word.
   reg  [ WORD_W-1:0] f0_frac;
   reg  [PHASE_W-1:0] f0_carr;
   reg  [     WW-1:0] f0_word;
