@@ -69,7 +69,9 @@ module ga_trk_corr #(
   wire                 blk_set_req;
   wire                 tic_hit;
   wire [         10:0] tic_pos;
-  wire [         48:0] cmd_diff;
+  wire                 cmd_before;
+  wire                 cmd_inside;
+  wire [         10:0] cmd_pos;
   wire                 slots_done;
 
   wire                 words_load;
@@ -181,15 +183,16 @@ module ga_trk_corr #(
       .tic_set_req    (blk_set_req),
       .tic_hit        (tic_hit),
       .tic_pos        (tic_pos),
-      .tic_cmd_diff   (cmd_diff)
+      .tic_cmd_before (cmd_before),
+      .tic_cmd_inside (cmd_inside),
+      .tic_cmd_pos    (cmd_pos)
   );
 
   // ---------------------------------------------------------------------------
   // Slot schedule
   // ---------------------------------------------------------------------------
   ga_trk_corr_slot #(
-      .CHANNELS   (CHANNELS),
-      .BLOCK_WORDS(BLOCK_WORDS)
+      .CHANNELS(CHANNELS)
   ) u_slot (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -201,7 +204,9 @@ module ga_trk_corr #(
       .slot_blk_idle   (blk_idle),
       .slot_tic_hit    (tic_hit),
       .slot_tic_pos    (tic_pos),
-      .slot_cmd_diff   (cmd_diff),
+      .slot_cmd_before (cmd_before),
+      .slot_cmd_inside (cmd_inside),
+      .slot_cmd_pos    (cmd_pos),
       .slot_done       (slots_done),
       .corr_ctl_req    (corr_ctl_req),
       .corr_ctl_addr   (corr_ctl_addr),

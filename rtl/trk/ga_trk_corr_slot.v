@@ -3,8 +3,7 @@
 // =============================================================================
 
 module ga_trk_corr_slot #(
-    parameter integer CHANNELS    = 48,
-    parameter integer BLOCK_WORDS = 128
+    parameter integer CHANNELS = 48
 ) (
     input  wire                clk,
     input  wire                rst_n,
@@ -17,7 +16,9 @@ module ga_trk_corr_slot #(
     input  wire                slot_blk_idle,
     input  wire                slot_tic_hit,
     input  wire [        10:0] slot_tic_pos,
-    input  wire [        48:0] slot_cmd_diff,
+    input  wire                slot_cmd_before,
+    input  wire                slot_cmd_inside,
+    input  wire [        10:0] slot_cmd_pos,
     output wire                slot_done,
     // control rows
     output wire                corr_ctl_req,
@@ -86,15 +87,12 @@ module ga_trk_corr_slot #(
   // ---------------------------------------------------------------------------
   localparam integer CW = GA_TRK_CHAN_W;
   localparam integer PARAM_LSB = GA_TRK_CR_G2;
-  localparam integer COUNT_W = GA_TRK_COUNT_W;
   localparam integer POS_W = 7 + GA_TRK_LANE_W;
   localparam integer DITHER_W = GA_TRK_DITHER_W;
   localparam integer WORD_W = GA_TRK_WORD_W;
   localparam integer LAST_CHAN_I = CHANNELS - 1;
-  localparam integer BLOCK_SMP_I = BLOCK_WORDS * GA_TRK_LANES;
 
   localparam [CW-1:0] LAST_CHAN = LAST_CHAN_I[CW-1:0];
-  localparam [COUNT_W:0] BLOCK_SMP = {{(COUNT_W - 30) {1'b0}}, BLOCK_SMP_I[30:0]};
   localparam [17:0] OFS_CHIP = 18'h10000;
   localparam integer SPARE_I = 5 * CHANNELS;
   localparam [GA_TRK_RAM_AW-1:0] SPARE_BASE = SPARE_I[GA_TRK_RAM_AW-1:0];
@@ -321,9 +319,9 @@ module ga_trk_corr_slot #(
         ctl_op      <= slot_ctl_param[GA_TRK_CR_OP-PARAM_LSB+:GA_TRK_OP_W];
       end
       if (ctl_rd_d && ctl_row_d == 2'd2) begin
-        cmd_before <= slot_cmd_diff[COUNT_W];
-        cmd_inside <= !slot_cmd_diff[COUNT_W] && (slot_cmd_diff < BLOCK_SMP);
-        pos    <= slot_cmd_diff[POS_W-1:0];
+        cmd_before <= slot_cmd_before;
+        cmd_inside <= slot_cmd_inside;
+        pos        <= slot_cmd_pos;
       end
       if (lane_last_valid) begin
         drained <= 1'b1;

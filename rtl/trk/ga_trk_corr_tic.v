@@ -29,7 +29,9 @@ module ga_trk_corr_tic #(
     output wire        tic_set_req,
     output wire        tic_hit,
     output wire [10:0] tic_pos,
-    output wire [48:0] tic_cmd_diff
+    output wire        tic_cmd_before,
+    output wire        tic_cmd_inside,
+    output wire [10:0] tic_cmd_pos
 );
 
   `include "ga_trk_defs.vh"
@@ -77,7 +79,9 @@ module ga_trk_corr_tic #(
   wire [  COUNT_W:0] sum;
   wire [  COUNT_W:0] count_diff;
   wire [COUNT_W-1:0] tic_copy_next;
+  wire               tic_step_now;
   wire               tic_step_end;
+  wire               in_block;
 
   // One adder for the TIC step, the TIC at the block start and the command
   // sample of every slot. The step and the test of the TIC take separate
@@ -90,6 +94,11 @@ module ga_trk_corr_tic #(
   // Borrow in the top bit
   assign count_diff = {~sum[COUNT_W], sum[COUNT_W-1:0]};
   assign tic_copy_next = sum[COUNT_W-1:0];
+  assign in_block = !count_diff[COUNT_W] && (count_diff < BLOCK_SMP);
+
+  // A step at the block start goes to the TIC too, unless it was armed
+  // again since the copy.
+  assign tic_step_now = (bk_state == BK_TIC_STEP) && tic_copy_armed && tic_copy_before;
   assign tic_step_end = tic_set_load & ~tic_fresh & ~regs_tic_arm;
 
   always @(posedge clk or negedge rst_n) begin
@@ -107,10 +116,7 @@ module ga_trk_corr_tic #(
         tic_value <= regs_tic;
         tic_armed <= 1'b1;
         tic_fresh <= 1'b1;
-      end else if (bk_state == BK_TIC_SEEK && !tic_fresh) begin
-        tic_value <= tic_copy;
-        tic_armed <= tic_copy_armed;
-      end else if (tic_step_end) begin
+      end else if ((tic_step_now && !tic_fresh) || tic_step_end) begin
         tic_value <= tic_copy_next;
         tic_armed <= (regs_tic_period != {GA_TRK_WORD_W{1'b0}});
       end
@@ -123,7 +129,7 @@ module ga_trk_corr_tic #(
         if (!regs_tic_arm) begin
           tic_fresh <= 1'b0;
         end
-      end else if (bk_state == BK_TIC_STEP && tic_copy_armed && tic_copy_before) begin
+      end else if (tic_step_now) begin
         tic_copy       <= tic_copy_next;
         tic_copy_armed <= (regs_tic_period != {GA_TRK_WORD_W{1'b0}});
       end
@@ -162,7 +168,7 @@ module ga_trk_corr_tic #(
         end
         BK_TIC_SEEK: begin
           bk_state <= BK_RUN;
-          bk_hit   <= tic_copy_armed && !count_diff[COUNT_W] && (count_diff < BLOCK_SMP);
+          bk_hit   <= tic_copy_armed && in_block;
           bk_pos   <= count_diff[POS_W-1:0];
         end
         BK_RUN: begin
@@ -194,13 +200,15 @@ module ga_trk_corr_tic #(
     end
   end
 
-  assign tic_busy     = bk_busy;
-  assign tic_half     = bk_half;
-  assign tic_seek     = (bk_state == BK_TIC_SEEK);
-  assign tic_idle     = (bk_state == BK_IDLE);
-  assign tic_set_req  = (bk_state == BK_SET);
-  assign tic_hit      = bk_hit;
-  assign tic_pos      = bk_pos;
-  assign tic_cmd_diff = count_diff;
+  assign tic_busy       = bk_busy;
+  assign tic_half       = bk_half;
+  assign tic_seek       = (bk_state == BK_TIC_SEEK);
+  assign tic_idle       = (bk_state == BK_IDLE);
+  assign tic_set_req    = (bk_state == BK_SET);
+  assign tic_hit        = bk_hit;
+  assign tic_pos        = bk_pos;
+  assign tic_cmd_before = count_diff[COUNT_W];
+  assign tic_cmd_inside = in_block;
+  assign tic_cmd_pos    = count_diff[POS_W-1:0];
 
 endmodule
