@@ -43,8 +43,8 @@ module ga_trk_corr_queue (
   // ---------------------------------------------------------------------------
   // Entry register
   // ---------------------------------------------------------------------------
-  // Only the INT and SNAP entries carry an epoch and data, so the other
-  // entries leave those fields as they were.
+  // Only INT and SNAP entries carry an epoch and data, and an INT fills the
+  // low 144 bits, so every other field keeps its value.
   reg  [GA_TRK_QTYPE_W-1:0] out_type;
   reg  [ GA_TRK_CHAN_W-1:0] out_chan;
   reg                       out_cfg;

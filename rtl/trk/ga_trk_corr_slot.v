@@ -264,8 +264,9 @@ module ga_trk_corr_slot #(
   // ---------------------------------------------------------------------------
   // Slot sequence
   // ---------------------------------------------------------------------------
-  // Control rows, then state rows straight into the front and the lanes,
-  // the words, the write-back of every row and the slot's entries.
+  // A slot reads its control rows, streams its state rows into the front
+  // and the lanes, runs its words, writes every row back and sends its
+  // entries.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sl_state    <= SL_IDLE;
