@@ -3,6 +3,12 @@ rtl/lib/ga_reset_sync.v
 rtl/lib/ga_sram_1p.v
 rtl/trk/ga_trk_buf.v
 rtl/trk/ga_trk_corr_code.v
+rtl/trk/ga_trk_lane_bound.v
+rtl/trk/ga_trk_lane_chip.v
+rtl/trk/ga_trk_lane_carrier.v
+rtl/trk/ga_trk_lane_mix.v
+rtl/trk/ga_trk_lane_sum.v
+rtl/trk/ga_trk_lane_acc.v
 rtl/trk/ga_trk_corr_lanes.v
 rtl/trk/ga_trk_corr.v
 rtl/trk/ga_trk_loop_cordic.v

@@ -1,0 +1,111 @@
+// =============================================================================
+// ga_trk_lane_acc_sva.sv : accumulator saturation, restart and row writes
+// =============================================================================
+
+module ga_trk_lane_acc_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         acc_valid,
+    input logic         acc_bank,
+    input logic         acc_restart,
+    input logic [ 65:0] acc_sum,
+    input logic [  5:0] acc_carry,
+    input logic [143:0] acc_now,
+    input logic [143:0] acc_new,
+    input logic [  2:0] acc_wr_rows,
+    input logic         acc_wr_bank,
+    input logic [ 63:0] acc_wr_data,
+    input logic [143:0] acc_bank0,
+    input logic [143:0] acc_bank1
+);
+
+  localparam int ACCS = 6;
+  localparam longint ACC_MAX = 64'sd8388607;
+  localparam longint ACC_MIN = -64'sd8388608;
+
+  // ---------------------------------------------------------------------------
+  // Reference sum
+  // ---------------------------------------------------------------------------
+  function automatic logic [23:0] sat_sum(input logic [23:0] now, input logic [10:0] value,
+                                          input logic carry);
+    longint total;
+    total = longint'($signed(now)) + longint'($signed(value)) + longint'(carry);
+    if (total > ACC_MAX) total = ACC_MAX;
+    if (total < ACC_MIN) total = ACC_MIN;
+    return 24'(total);
+  endfunction
+
+  for (genvar a = 0; a < ACCS; a++) begin : g_acc
+    a_acc_saturate :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        acc_new[24*a+:24] == sat_sum(acc_now[24*a+:24], acc_sum[11*a+:11], acc_carry[a]));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bank writes
+  // ---------------------------------------------------------------------------
+  // Rows 2 to 4 hold bits 15:0, 79:16 and 143:80. A row write wins over a
+  // sum, a restart leaves zero and every other bit holds.
+  logic [143:0] row_sel;
+  logic [143:0] row_data;
+  logic [143:0] sum_next;
+
+  assign row_sel  = {{64{acc_wr_rows[2]}}, {64{acc_wr_rows[1]}}, {16{acc_wr_rows[0]}}};
+  assign row_data = {acc_wr_data, acc_wr_data, acc_wr_data[63:48]};
+  assign sum_next = acc_restart ? 144'd0 : acc_new;
+
+  function automatic logic [143:0] bank_next(input logic [143:0] bank, input logic row_write,
+                                             input logic sum_write);
+    logic [143:0] sel;
+    sel = row_write ? row_sel : 144'd0;
+    return (sel & row_data) | (~sel & (sum_write ? sum_next : bank));
+  endfunction
+
+  logic [143:0] sva_bank0;
+  logic [143:0] sva_bank1;
+  logic         sva_started;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_bank0   <= '0;
+      sva_bank1   <= '0;
+      sva_started <= 1'b0;
+    end else begin
+      sva_bank0   <= bank_next(acc_bank0, !acc_wr_bank, acc_valid && !acc_bank);
+      sva_bank1   <= bank_next(acc_bank1, acc_wr_bank, acc_valid && acc_bank);
+      sva_started <= 1'b1;
+    end
+  end
+
+  a_bank0_next :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_started |-> acc_bank0 == sva_bank0);
+
+  a_bank1_next :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_started |-> acc_bank1 == sva_bank1);
+
+  a_now_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_now == (acc_bank ? acc_bank1 : acc_bank0));
+
+  c_saturate :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      acc_valid && (acc_new[23:0] == 24'h7fffff || acc_new[23:0] == 24'h800000));
+
+endmodule
+
+bind ga_trk_lane_acc ga_trk_lane_acc_sva u_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .acc_valid  (acc_valid),
+    .acc_bank   (acc_bank),
+    .acc_restart(acc_restart),
+    .acc_sum    (acc_sum),
+    .acc_carry  (acc_carry),
+    .acc_now    (acc_now),
+    .acc_new    (acc_new),
+    .acc_wr_rows(acc_wr_rows),
+    .acc_wr_bank(acc_wr_bank),
+    .acc_wr_data(acc_wr_data),
+    .acc_bank0  (acc_bank0),
+    .acc_bank1  (acc_bank1)
+);
