@@ -53,7 +53,7 @@ module ga_trk_corr_lanes (
   // ---------------------------------------------------------------------------
   // Word control stages
   // ---------------------------------------------------------------------------
-  // Stage 1 has the read in flight, stage 2 the samples, stage 3 the lane
+  // Stage 1 has the read in flight, stage 2 the samples, stage 3 the head
   // sums and stage 4 the six sums for the accumulators.
   reg             load_carr;
   reg             w1_valid;

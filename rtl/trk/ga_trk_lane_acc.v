@@ -67,10 +67,8 @@ module ga_trk_lane_acc (
   // the next slot runs on the other. The next slot's sums are loaded into
   // the free bank straight from its state rows 2 to 4 (bits 63:48, 63:0 and
   // 63:0 of the rows hold bits 15:0, 79:16 and 143:80 of the sums).
-  reg  [ACCS*ACC_W-1:0] acc_bank0;
-  reg  [ACCS*ACC_W-1:0] acc_bank1;
-
-  wire [ACCS*ACC_W-1:0] acc_next;
+  reg [ACCS*ACC_W-1:0] acc_bank0;
+  reg [ACCS*ACC_W-1:0] acc_bank1;
 
   genvar a;
 
@@ -80,7 +78,6 @@ module ga_trk_lane_acc (
       assign acc_new[ACC_W*a+:ACC_W] = acc_sat_add(
           acc_now[ACC_W*a+:ACC_W], acc_sum[SUM_W*a+:SUM_W], acc_carry[a]
       );
-      assign acc_next[ACC_W*a+:ACC_W] = acc_restart ? {ACC_W{1'b0}} : acc_new[ACC_W*a+:ACC_W];
     end
   endgenerate
 
@@ -94,7 +91,9 @@ module ga_trk_lane_acc (
   assign acc_row_sel  = {{64{acc_wr_rows[2]}}, {64{acc_wr_rows[1]}}, {16{acc_wr_rows[0]}}};
 
   // Each bank bit takes its row, its sum or itself, as an AND-OR of
-  // decoded enables. A row write wins over a sum into the same bank.
+  // decoded enables. A row write wins over a sum into the same bank, and a
+  // restart leaves the sum out, which writes zero.
+  wire [ACCS*ACC_W-1:0] keep_sum;
   wire [ACCS*ACC_W-1:0] row_0;
   wire [ACCS*ACC_W-1:0] row_1;
   wire [ACCS*ACC_W-1:0] sum_0;
@@ -102,10 +101,11 @@ module ga_trk_lane_acc (
   wire [ACCS*ACC_W-1:0] hold_0;
   wire [ACCS*ACC_W-1:0] hold_1;
 
-  assign row_0  = acc_row_sel & {(ACCS * ACC_W) {!acc_wr_bank}};
-  assign row_1  = acc_row_sel & {(ACCS * ACC_W) {acc_wr_bank}};
-  assign sum_0  = ~row_0 & {(ACCS * ACC_W) {acc_valid && !acc_bank}};
-  assign sum_1  = ~row_1 & {(ACCS * ACC_W) {acc_valid && acc_bank}};
+  assign keep_sum = {(ACCS * ACC_W) {!acc_restart}};
+  assign row_0 = acc_row_sel & {(ACCS * ACC_W) {!acc_wr_bank}};
+  assign row_1 = acc_row_sel & {(ACCS * ACC_W) {acc_wr_bank}};
+  assign sum_0 = ~row_0 & {(ACCS * ACC_W) {acc_valid && !acc_bank}};
+  assign sum_1 = ~row_1 & {(ACCS * ACC_W) {acc_valid && acc_bank}};
   assign hold_0 = ~row_0 & ~sum_0;
   assign hold_1 = ~row_1 & ~sum_1;
 
@@ -114,8 +114,8 @@ module ga_trk_lane_acc (
       acc_bank0 <= {(ACCS * ACC_W) {1'b0}};
       acc_bank1 <= {(ACCS * ACC_W) {1'b0}};
     end else begin
-      acc_bank0 <= (row_0 & acc_row_data) | (sum_0 & acc_next) | (hold_0 & acc_bank0);
-      acc_bank1 <= (row_1 & acc_row_data) | (sum_1 & acc_next) | (hold_1 & acc_bank1);
+      acc_bank0 <= (row_0 & acc_row_data) | (sum_0 & keep_sum & acc_new) | (hold_0 & acc_bank0);
+      acc_bank1 <= (row_1 & acc_row_data) | (sum_1 & keep_sum & acc_new) | (hold_1 & acc_bank1);
     end
   end
 
