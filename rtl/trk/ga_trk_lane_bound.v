@@ -20,8 +20,8 @@ module ga_trk_lane_bound (
   // The remainder is 17 bits signed, which holds for any W below 2^13.
   localparam integer REM_W = 17;
 
-  // Ripple adder with the operand negated when sub is set. The carry chain
-  // is kept short in cells, and the division is far inside the clock.
+  // Ripple adder that subtracts when sub is set. It is the smallest form in
+  // cells, and the division has ample time in its two stages.
   function automatic [REM_W-1:0] add_sub;
     input [REM_W-1:0] a;
     input [REM_W-1:0] b;

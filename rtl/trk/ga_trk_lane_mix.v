@@ -20,8 +20,8 @@ module ga_trk_lane_mix (
   localparam integer LANES = GA_TRK_LANES;
   localparam integer MIX_W = 6;
 
-  // Products are returned offset by 2^(MIX_W-1), so that the prefix sums
-  // add unsigned terms, and a masked lane gives the offset alone.
+  // Products are returned offset by 2^(MIX_W-1), so that the lane sums add
+  // unsigned terms, and a masked lane gives the offset alone.
   localparam [MIX_W-1:0] MIX_ZERO = 6'd32;
 
   // ---------------------------------------------------------------------------
@@ -30,11 +30,11 @@ module ga_trk_lane_mix (
   // Index q x 4 + r of the 16-entry table is the quarter turn q applied to
   // the sample and row r of the first quadrant, cos 7, 6, 5, 3 and sin 0,
   // 3, 5, 6. After the turn, mi = a cos + b sin = sa (|a| cos + sa sb |b|
-  // sin), so one table of |a|, |b|, the row and the sign agreement gives
-  // the value, and the sign of a negates it. mq = b cos - a sin is formed
-  // the same way with the roles of a and b swapped.
-  // |c| cos + |s| sin, or |c| cos - |s| sin when the signs differ, plus
-  // the offset, indexed by {|c| is 3, |s| is 3, row, signs differ}
+  // sin), so the table below gives the bracket from |a|, |b|, the row and
+  // whether the signs differ, and the sign of a negates it. mq = b cos -
+  // a sin is formed the same way with a and b swapped.
+
+  // Bracket plus the offset, keyed {|c| is 3, |s| is 3, row, signs differ}
   function automatic [MIX_W-1:0] row_value;
     input [4:0] key;
     begin
