@@ -57,7 +57,9 @@ listed below.
 memory                     writer       size     contents
 =========================  ===========  =======  ==============================
 block buffer               ga_trk_buf   256x64   two blocks of 128 words
-channel state              ga_trk_corr  256x64   5 rows per channel
+channel state              ga_trk_corr  256x64   5 rows per channel, and
+                                                 2 rows at 5 x CHANNELS that
+                                                 hold the TIC state
 control                    ga_trk_loop  256x64   4 rows per channel, 3 used
 loop state                 ga_trk_loop  256x64   4 rows per channel
 reports and measurements   ga_trk_regs  256x64   64 reports, 4 rows per channel
@@ -159,8 +161,9 @@ lane positions are
 
    P_k = F + k x W,   k = 0 to 15.
 
-W is fixed for a block, so the lane offsets k x W are formed once per
-slot. F and W are truncated, so P_k never runs ahead of the exact code
+Because 15 x W is less than one chip, the chip of the lanes changes at
+most once within a word, and the lanes find the last lane before that
+change instead of forming every P_k. F and W are truncated, so P_k never runs ahead of the exact code
 phase of its sample and trails it by less than 16 x 2^-16 chip. After a
 full cycle, {code_chip, code_frac} steps by 16 x code_word (a 36-bit sum
 whose carry adds 0, 1 or 2 to code_chip), and code_chip is reduced by 1023
@@ -560,7 +563,10 @@ PWR_THR          11              11              625             625
 =========
 
 The correlator cycles of one block at the nominal rate are estimated
-below. The LOAD register gives the measured worst case.
+below. Slots run one after the other, because a slot's state is held in
+one set of registers, so the slot change includes the write-back of the
+previous slot and the reads of the next. The LOAD register gives the
+measured worst case.
 
 ==================================================  ==========
 item                                                cycles
@@ -568,8 +574,8 @@ item                                                cycles
 48 slots of 128 word cycles                         6,144
 buffer writes taking the RAM port                   128
 epoch cycles run twice, one per channel at most     48
-slot change and pipeline gap, 8 per slot at most    384
-total, against 8,192                                6,704
+slot change, write-back and reads, 26 per slot      1,248
+total, against 8,192                                7,568
 ==================================================  ==========
 
 9 Unit interfaces
