@@ -574,8 +574,8 @@ item                                                cycles
 48 slots of 128 word cycles                         6,144
 buffer writes taking the RAM port                   128
 epoch cycles run twice, one per channel at most     48
-slot change, write-back and reads, 26 per slot      1,248
-total, against 8,192                                7,568
+slot change, write-back and reads, 28 per slot      1,344
+total, against 8,192                                7,664
 ==================================================  ==========
 
 9 Unit interfaces
