@@ -10,5 +10,10 @@ rtl/trk/ga_trk_loop_cordic.v
 rtl/trk/ga_trk_loop_div.v
 rtl/trk/ga_trk_loop_mac.v
 rtl/trk/ga_trk_loop.v
+rtl/trk/ga_trk_regs_apb.v
+rtl/trk/ga_trk_regs_cmd.v
+rtl/trk/ga_trk_regs_coef.v
+rtl/trk/ga_trk_regs_config.v
+rtl/trk/ga_trk_regs_store.v
 rtl/trk/ga_trk_regs.v
 rtl/trk/ga_trk.v

@@ -73,742 +73,264 @@ module ga_trk_regs #(
   `include "ga_trk_defs.vh"
 
   // ---------------------------------------------------------------------------
-  // Local sizes
+  // Interconnect
   // ---------------------------------------------------------------------------
   // verilog_format: off
-  localparam integer DATA_W      = 32;
-  localparam integer PAD_W       = 64;
-  localparam integer FULL_W      = GA_TRK_CHANNELS;
-  localparam integer FIFO_PTR_W  = 7;
-  localparam integer FIFO_CNT_W  = 7;
-  localparam integer SEQ_W       = 32;
-  localparam integer DROP_W      = 16;
-  localparam integer HI_W        = GA_TRK_COUNT_W - DATA_W;
-  localparam integer INDEX_W     = 5;
-  localparam integer CMD_INDEX_W = 3;
-  localparam integer CHAN_LAST_N = CHANNELS - 1;
-
-  localparam [GA_TRK_CHAN_W-1:0] CHAN_LAST = CHAN_LAST_N[GA_TRK_CHAN_W-1:0];
-  localparam [GA_TRK_CHAN_W-1:0] CHAN_FULL = GA_TRK_CHANNELS[GA_TRK_CHAN_W-1:0];
-  localparam [DROP_W-1:0]        DROP_MAX  = {DROP_W{1'b1}};
-  localparam [GA_TRK_CYCLES_W-1:0] BLOCK_MAX = {GA_TRK_CYCLES_W{1'b1}};
-  localparam [GA_TRK_UPD_W-1:0]    UPD_MAX   = {GA_TRK_UPD_W{1'b1}};
-
-  // ---------------------------------------------------------------------------
-  // Register fields
-  // ---------------------------------------------------------------------------
-  localparam integer STATUS_COUNT_LSB = 8;
-  localparam integer ERR_CHAN_LSB     = 8;
-  localparam integer ERR_W            = 4;
-  localparam integer ERR_REJECT       = 0;
-  localparam integer CMD_CHAN_LSB     = 8;
-  localparam integer PARAM_LEN_LSB    = 12;
-  localparam integer PARAM_BP_LSB     = 16;
-  localparam integer PARAM_PULL_LSB   = 24;
-  localparam integer PARAM_TRACK_LSB  = 28;
-  localparam integer LOAD_UPD_LSB     = 16;
-  localparam integer MEAS_STATE_LSB   = 16;
-  localparam integer TIC_PERIOD_LSB   = 11;
-  localparam integer COEF_SPACING_LSB = 16;
-
-  localparam [GA_TRK_LEN_W-1:0]     LEN_MAX     = 3'd5;
-  localparam [GA_TRK_BP_W-1:0]      BP_MAX      = 5'd19;
-  localparam [GA_TRK_SPACING_W-1:0] SPACING_MIN = 5'd2;
-  localparam [GA_TRK_SPACING_W-1:0] SPACING_MAX = 5'd16;
-  localparam [2:0]                  COEF_W3     = 3'd3;
-  localparam [2:0]                  MEAS_W1     = 3'd1;
-  localparam [GA_TRK_ROW_W-1:0]     ROW_LAST    = 2'd3;
-
-  // Word index of each register in the low page and in the command page
-  localparam [INDEX_W-1:0] I_ID         = GA_TRK_R_ID[6:2];
-  localparam [INDEX_W-1:0] I_CTRL       = GA_TRK_R_CTRL[6:2];
-  localparam [INDEX_W-1:0] I_STATUS     = GA_TRK_R_STATUS[6:2];
-  localparam [INDEX_W-1:0] I_IF_WORD    = GA_TRK_R_IF_WORD[6:2];
-  localparam [INDEX_W-1:0] I_TIC_LO     = GA_TRK_R_TIC_LO[6:2];
-  localparam [INDEX_W-1:0] I_TIC_HI     = GA_TRK_R_TIC_HI[6:2];
-  localparam [INDEX_W-1:0] I_TIC_PERIOD = GA_TRK_R_TIC_PERIOD[6:2];
-  localparam [INDEX_W-1:0] I_SEQ        = GA_TRK_R_SEQ[6:2];
-  localparam [INDEX_W-1:0] I_IRQ_STATUS = GA_TRK_R_IRQ_STATUS[6:2];
-  localparam [INDEX_W-1:0] I_IRQ_ENABLE = GA_TRK_R_IRQ_ENABLE[6:2];
-  localparam [INDEX_W-1:0] I_CMD_ERR    = GA_TRK_R_CMD_ERR[6:2];
-  localparam [INDEX_W-1:0] I_DROP_COUNT = GA_TRK_R_DROP_COUNT[6:2];
-  localparam [INDEX_W-1:0] I_RPT_LO     = GA_TRK_R_RPT_LO[6:2];
-  localparam [INDEX_W-1:0] I_RPT_HI     = GA_TRK_R_RPT_HI[6:2];
-  localparam [INDEX_W-1:0] I_RPT_EN_LO  = GA_TRK_R_RPT_EN_LO[6:2];
-  localparam [INDEX_W-1:0] I_RPT_EN_HI  = GA_TRK_R_RPT_EN_HI[6:2];
-  localparam [INDEX_W-1:0] I_WRITTEN_LO = GA_TRK_R_WRITTEN_LO[6:2];
-  localparam [INDEX_W-1:0] I_WRITTEN_HI = GA_TRK_R_WRITTEN_HI[6:2];
-  localparam [INDEX_W-1:0] I_LOAD       = GA_TRK_R_LOAD[6:2];
-
-  localparam [CMD_INDEX_W-1:0] I_SMP_LO = GA_TRK_R_CMD_SMP_LO[4:2];
-  localparam [CMD_INDEX_W-1:0] I_SMP_HI = GA_TRK_R_CMD_SMP_HI[4:2];
-  localparam [CMD_INDEX_W-1:0] I_CARR   = GA_TRK_R_CMD_CARR[4:2];
-  localparam [CMD_INDEX_W-1:0] I_CODE   = GA_TRK_R_CMD_CODE[4:2];
-  localparam [CMD_INDEX_W-1:0] I_FRAC   = GA_TRK_R_CMD_FRAC[4:2];
-  localparam [CMD_INDEX_W-1:0] I_PARAM  = GA_TRK_R_CMD_PARAM[4:2];
-  localparam [CMD_INDEX_W-1:0] I_CMD    = GA_TRK_R_CMD[4:2];
-
-  // Bits of each coefficient word that hold a field, words 7 down to 0
-  localparam [GA_TRK_COEF_W-1:0] COEF_MASK = {
-    32'h0000_0000, 32'h0000_FFFF, 32'hFFFF_FF1F, 32'h3FFF_FFFF,
-    32'h711F_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF
-  };
+  wire                regs_access;
+  wire                regs_write;
+  wire                regs_sel_ctrl;
+  wire                regs_sel_if_word;
+  wire                regs_sel_tic_lo;
+  wire                regs_sel_tic_hi;
+  wire                regs_sel_period;
+  wire                regs_sel_seq;
+  wire                regs_sel_irq_status;
+  wire                regs_sel_irq_enable;
+  wire                regs_sel_cmd_err;
+  wire                regs_sel_drop;
+  wire                regs_sel_rpt_hi;
+  wire                regs_sel_rpt_en_lo;
+  wire                regs_sel_rpt_en_hi;
+  wire                regs_sel_written_lo;
+  wire                regs_sel_written_hi;
+  wire                regs_sel_load;
+  wire                regs_sel_smp_lo;
+  wire                regs_sel_smp_hi;
+  wire                regs_sel_carr;
+  wire                regs_sel_code;
+  wire                regs_sel_frac;
+  wire                regs_sel_param;
+  wire                regs_sel_cmd;
+  wire                regs_sel_coef;
+  wire                regs_sel_meas;
+  wire [         4:0] regs_index;
+  wire                regs_ram_read;
+  wire                regs_ram_done;
+  wire                regs_coef_ready;
+  wire                regs_cmd_refuse;
+  wire                regs_cmd_reject;
+  wire                regs_period_bad;
+  wire                regs_spacing_bad;
+  wire [        31:0] regs_config_rdata;
+  wire [        31:0] regs_cmd_rdata;
+  wire [        31:0] regs_store_rdata;
+  wire [        31:0] regs_coef_rdata;
+  wire [         6:0] regs_fifo_count;
+  wire                regs_rd_blank;
+  wire [CHANNELS-1:0] regs_rpt_en;
+  wire                regs_push;
+  wire                regs_drop;
+  wire                regs_out_set;
+  wire                regs_state_change;
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
-  // Declarations
+  // Decode, access phase and read data
   // ---------------------------------------------------------------------------
-  // verilog_format: off
-  reg                                regs_live_q;
-  reg  [                 DATA_W-1:0] regs_low_rd;
-  reg  [                 DATA_W-1:0] regs_cmd_rd;
-
-  reg                                regs_enable_q;
-  reg  [          GA_TRK_WORD_W-1:0] regs_if_word_q;
-  reg  [                 DATA_W-1:0] regs_tic_lo_q;
-  reg  [                   HI_W-1:0] regs_tic_hi_q;
-  reg  [          GA_TRK_WORD_W-1:0] regs_tic_period_q;
-  reg                                regs_tic_arm_q;
-  reg  [               CHANNELS-1:0] regs_rpt_en_q;
-  reg  [           GA_TRK_IRQ_W-1:0] regs_irq_enable_q;
-  reg  [           GA_TRK_IRQ_W-1:0] regs_irq_status_q;
-  reg  [                  ERR_W-1:0] regs_err_q;
-  reg  [          GA_TRK_CHAN_W-1:0] regs_err_chan_q;
-  reg  [                 DROP_W-1:0] regs_drop_q;
-
-  reg  [         GA_TRK_COUNT_W-1:0] regs_stage_sample_q;
-  reg  [          GA_TRK_WORD_W-1:0] regs_stage_carr_q;
-  reg  [          GA_TRK_WORD_W-1:0] regs_stage_code_q;
-  reg  [          GA_TRK_WORD_W-1:0] regs_stage_frac_q;
-  reg  [             GA_TRK_G_W-1:0] regs_stage_g2_q;
-  reg  [           GA_TRK_LEN_W-1:0] regs_stage_len_q;
-  reg  [            GA_TRK_BP_W-1:0] regs_stage_bp_q;
-  reg  [           GA_TRK_SET_W-1:0] regs_stage_pull_q;
-  reg  [           GA_TRK_SET_W-1:0] regs_stage_track_q;
-
-  reg                                regs_cmd_valid_q;
-  reg  [            GA_TRK_OP_W-1:0] regs_cmd_op_q;
-  reg  [          GA_TRK_CHAN_W-1:0] regs_cmd_chan_q;
-  reg  [         GA_TRK_COUNT_W-1:0] regs_cmd_sample_q;
-  reg  [          GA_TRK_WORD_W-1:0] regs_cmd_carr_q;
-  reg  [          GA_TRK_WORD_W-1:0] regs_cmd_code_q;
-  reg  [          GA_TRK_WORD_W-1:0] regs_cmd_frac_q;
-  reg  [             GA_TRK_G_W-1:0] regs_cmd_g2_q;
-  reg  [           GA_TRK_LEN_W-1:0] regs_cmd_len_q;
-  reg  [            GA_TRK_BP_W-1:0] regs_cmd_bp_q;
-  reg  [           GA_TRK_SET_W-1:0] regs_cmd_pull_q;
-  reg  [           GA_TRK_SET_W-1:0] regs_cmd_track_q;
-
-  reg                                regs_cf_valid_q;
-  reg                                regs_cf_we_q;
-  reg  [       GA_TRK_CF_ADDR_W-1:0] regs_cf_addr_q;
-  reg  [                 DATA_W-1:0] regs_cf_data_q;
-  reg                                regs_cf_ret_q;
-
-  reg  [             FIFO_PTR_W-1:0] regs_fifo_wr_q;
-  reg  [             FIFO_PTR_W-1:0] regs_fifo_rd_q;
-  reg  [                  SEQ_W-1:0] regs_seq_q;
-  reg                                regs_set_open_q;
-  reg  [               CHANNELS-1:0] regs_written_q;
-
-  reg                                regs_rd_s1;
-  reg                                regs_rd_s2;
-  reg                                regs_rd_s3;
-
-  reg  [        GA_TRK_CYCLES_W-1:0] regs_block_run_q;
-  reg  [        GA_TRK_CYCLES_W-1:0] regs_block_max_q;
-  reg  [           GA_TRK_UPD_W-1:0] regs_upd_run_q;
-  reg  [           GA_TRK_UPD_W-1:0] regs_upd_max_q;
-  reg                                regs_block_lag_q;
-  reg                                regs_upd_lag_q;
-  // verilog_format: on
+  ga_trk_regs_apb #(
+      .CHANNELS(CHANNELS)
+  ) u_apb (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .paddr              (paddr),
+      .psel               (psel),
+      .penable            (penable),
+      .pwrite             (pwrite),
+      .prdata             (prdata),
+      .pready             (pready),
+      .pslverr            (pslverr),
+      .regs_access        (regs_access),
+      .regs_write         (regs_write),
+      .regs_sel_ctrl      (regs_sel_ctrl),
+      .regs_sel_if_word   (regs_sel_if_word),
+      .regs_sel_tic_lo    (regs_sel_tic_lo),
+      .regs_sel_tic_hi    (regs_sel_tic_hi),
+      .regs_sel_period    (regs_sel_period),
+      .regs_sel_seq       (regs_sel_seq),
+      .regs_sel_irq_status(regs_sel_irq_status),
+      .regs_sel_irq_enable(regs_sel_irq_enable),
+      .regs_sel_cmd_err   (regs_sel_cmd_err),
+      .regs_sel_drop      (regs_sel_drop),
+      .regs_sel_rpt_hi    (regs_sel_rpt_hi),
+      .regs_sel_rpt_en_lo (regs_sel_rpt_en_lo),
+      .regs_sel_rpt_en_hi (regs_sel_rpt_en_hi),
+      .regs_sel_written_lo(regs_sel_written_lo),
+      .regs_sel_written_hi(regs_sel_written_hi),
+      .regs_sel_load      (regs_sel_load),
+      .regs_sel_smp_lo    (regs_sel_smp_lo),
+      .regs_sel_smp_hi    (regs_sel_smp_hi),
+      .regs_sel_carr      (regs_sel_carr),
+      .regs_sel_code      (regs_sel_code),
+      .regs_sel_frac      (regs_sel_frac),
+      .regs_sel_param     (regs_sel_param),
+      .regs_sel_cmd       (regs_sel_cmd),
+      .regs_sel_coef      (regs_sel_coef),
+      .regs_sel_meas      (regs_sel_meas),
+      .regs_index         (regs_index),
+      .regs_ram_read      (regs_ram_read),
+      .regs_ram_done      (regs_ram_done),
+      .regs_coef_ready    (regs_coef_ready),
+      .regs_cmd_refuse    (regs_cmd_refuse),
+      .regs_period_bad    (regs_period_bad),
+      .regs_spacing_bad   (regs_spacing_bad),
+      .regs_config_rdata  (regs_config_rdata),
+      .regs_cmd_rdata     (regs_cmd_rdata),
+      .regs_store_rdata   (regs_store_rdata),
+      .regs_coef_rdata    (regs_coef_rdata),
+      .regs_enable        (regs_enable),
+      .buf_halted         (buf_halted),
+      .regs_cmd_valid     (regs_cmd_valid),
+      .regs_fifo_count    (regs_fifo_count),
+      .regs_rd_blank      (regs_rd_blank),
+      .regs_st_chan       (regs_st_chan),
+      .loop_st_data       (loop_st_data)
+  );
 
   // ---------------------------------------------------------------------------
-  // Address decode
+  // Configuration, sticky registers, load and interrupt
   // ---------------------------------------------------------------------------
-  // Five pages, each found from the top address bits alone. CHAN_STATUS and
-  // MEAS keep their 48-channel size at every CHANNELS.
-  wire regs_aligned = (paddr[1:0] == 2'b00);
-  wire [INDEX_W-1:0] regs_index = paddr[6:2];
-  wire [CMD_INDEX_W-1:0] regs_cmd_index = paddr[4:2];
-  wire [GA_TRK_CHAN_W-1:0] regs_sts_chan = paddr[7:2];
-  wire [GA_TRK_CHAN_W-1:0] regs_meas_chan = paddr[10:5];
-  wire [2:0] regs_meas_word = paddr[4:2];
-  wire [2:0] regs_coef_word = paddr[4:2];
-
-  wire regs_page_low = regs_aligned && (paddr[13:7] == GA_TRK_R_ID[13:7]);
-  wire regs_page_cmd = regs_aligned && (paddr[13:5] == GA_TRK_R_CMD_SMP_LO[13:5]);
-  wire regs_hit_coef = regs_aligned && (paddr[13:7] == GA_TRK_R_COEF[13:7]);
-  wire regs_hit_sts = regs_aligned && (paddr[13:8] == GA_TRK_R_CHAN_STS[13:8]) &&
-                      (regs_sts_chan < CHAN_FULL);
-  wire regs_hit_meas = regs_aligned && (paddr[13:11] == GA_TRK_R_MEAS[13:11]) &&
-                       (regs_meas_chan < CHAN_FULL);
-
-  wire regs_low_mapped = (regs_index <= I_LOAD);
-  wire regs_cmd_mapped = (regs_cmd_index <= I_CMD);
-
-  wire regs_hit_ctrl = regs_page_low && (regs_index == I_CTRL);
-  wire regs_hit_if = regs_page_low && (regs_index == I_IF_WORD);
-  wire regs_hit_tic_lo = regs_page_low && (regs_index == I_TIC_LO);
-  wire regs_hit_tic_hi = regs_page_low && (regs_index == I_TIC_HI);
-  wire regs_hit_period = regs_page_low && (regs_index == I_TIC_PERIOD);
-  wire regs_hit_irq_st = regs_page_low && (regs_index == I_IRQ_STATUS);
-  wire regs_hit_irq_en = regs_page_low && (regs_index == I_IRQ_ENABLE);
-  wire regs_hit_err = regs_page_low && (regs_index == I_CMD_ERR);
-  wire regs_hit_drop = regs_page_low && (regs_index == I_DROP_COUNT);
-  wire regs_hit_rpt_lo = regs_page_low && (regs_index == I_RPT_LO);
-  wire regs_hit_rpt_hi = regs_page_low && (regs_index == I_RPT_HI);
-  wire regs_hit_en_lo = regs_page_low && (regs_index == I_RPT_EN_LO);
-  wire regs_hit_en_hi = regs_page_low && (regs_index == I_RPT_EN_HI);
-  wire regs_hit_load = regs_page_low && (regs_index == I_LOAD);
-
-  wire regs_hit_smp_lo = regs_page_cmd && (regs_cmd_index == I_SMP_LO);
-  wire regs_hit_smp_hi = regs_page_cmd && (regs_cmd_index == I_SMP_HI);
-  wire regs_hit_carr = regs_page_cmd && (regs_cmd_index == I_CARR);
-  wire regs_hit_code = regs_page_cmd && (regs_cmd_index == I_CODE);
-  wire regs_hit_frac = regs_page_cmd && (regs_cmd_index == I_FRAC);
-  wire regs_hit_param = regs_page_cmd && (regs_cmd_index == I_PARAM);
-  wire regs_hit_cmd = regs_page_cmd && (regs_cmd_index == I_CMD);
-
-  wire regs_hit_rpt = regs_hit_rpt_lo || regs_hit_rpt_hi;
-  wire regs_hit_ram = regs_hit_rpt || regs_hit_meas;
-
-  wire regs_mapped = (regs_page_low && regs_low_mapped) || (regs_page_cmd && regs_cmd_mapped) ||
-                     regs_hit_coef || regs_hit_sts || regs_hit_meas;
+  ga_trk_regs_config #(
+      .CHANNELS(CHANNELS)
+  ) u_config (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pwdata             (pwdata),
+      .regs_write         (regs_write),
+      .regs_sel_ctrl      (regs_sel_ctrl),
+      .regs_sel_if_word   (regs_sel_if_word),
+      .regs_sel_tic_lo    (regs_sel_tic_lo),
+      .regs_sel_tic_hi    (regs_sel_tic_hi),
+      .regs_sel_period    (regs_sel_period),
+      .regs_sel_irq_status(regs_sel_irq_status),
+      .regs_sel_irq_enable(regs_sel_irq_enable),
+      .regs_sel_cmd_err   (regs_sel_cmd_err),
+      .regs_sel_drop      (regs_sel_drop),
+      .regs_sel_rpt_en_lo (regs_sel_rpt_en_lo),
+      .regs_sel_rpt_en_hi (regs_sel_rpt_en_hi),
+      .regs_sel_load      (regs_sel_load),
+      .regs_period_bad    (regs_period_bad),
+      .regs_config_rdata  (regs_config_rdata),
+      .regs_push          (regs_push),
+      .regs_drop          (regs_drop),
+      .regs_out_set       (regs_out_set),
+      .regs_state_change  (regs_state_change),
+      .regs_cmd_reject    (regs_cmd_reject),
+      .loop_err_valid     (loop_err_valid),
+      .loop_err_code      (loop_err_code),
+      .loop_err_chan      (loop_err_chan),
+      .buf_ovr            (buf_ovr),
+      .corr_busy          (corr_busy),
+      .loop_busy          (loop_busy),
+      .regs_enable        (regs_enable),
+      .regs_tic           (regs_tic),
+      .regs_tic_period    (regs_tic_period),
+      .regs_tic_arm       (regs_tic_arm),
+      .regs_if_word       (regs_if_word),
+      .regs_rpt_en        (regs_rpt_en),
+      .irq                (irq)
+  );
 
   // ---------------------------------------------------------------------------
-  // Access phase
+  // Command staging
   // ---------------------------------------------------------------------------
-  // A read of RPT_LO, RPT_HI or MEAS takes the RAM port in its third access
-  // cycle and completes in its fourth with the RAM output. A COEF access
-  // waits while the coefficient buffer is full, and a COEF read then waits
-  // for its word. Every other access completes in its first access cycle.
-  wire [GA_TRK_SPACING_W-1:0] regs_wr_spacing = pwdata[COEF_SPACING_LSB+:GA_TRK_SPACING_W];
-  wire regs_spacing_bad = (regs_coef_word == COEF_W3) &&
-                          ((regs_wr_spacing < SPACING_MIN) || (regs_wr_spacing > SPACING_MAX));
-
-  wire regs_access = regs_live_q && psel && penable;
-  wire regs_ram_read = regs_access && !pwrite && regs_hit_ram;
-  wire regs_rd_busy = regs_rd_s1 || regs_rd_s2 || regs_rd_s3;
-  wire regs_rd_start = regs_ram_read && !regs_rd_busy;
-  wire regs_coef_access = regs_access && regs_hit_coef;
-  wire regs_coef_ready = pwrite ? (!regs_cf_valid_q || regs_spacing_bad) : regs_cf_ret_q;
-  wire regs_ready = regs_access && (!regs_ram_read || regs_rd_s3) &&
-                    (!regs_coef_access || regs_coef_ready);
-  wire regs_write = regs_ready && pwrite;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_live_q <= 1'b0;
-    end else begin
-      regs_live_q <= 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Write checks
-  // ---------------------------------------------------------------------------
-  wire [GA_TRK_OP_W-1:0] regs_wr_op = pwdata[GA_TRK_OP_W-1:0];
-  wire [GA_TRK_CHAN_W-1:0] regs_wr_chan = pwdata[CMD_CHAN_LSB+:GA_TRK_CHAN_W];
-
-  wire regs_cmd_fields_bad = (regs_wr_op == GA_TRK_OP_NONE) || (regs_wr_chan > CHAN_LAST) ||
-                             (regs_stage_len_q > LEN_MAX) || (regs_stage_bp_q > BP_MAX);
-  wire regs_cmd_start_bad = (regs_wr_op == GA_TRK_OP_START) &&
-                            ((regs_stage_code_q < GA_TRK_CODE_MIN) ||
-                             (regs_stage_code_q > GA_TRK_CODE_MAX) ||
-                             (regs_stage_frac_q >= regs_stage_code_q));
-  wire regs_cmd_refuse = regs_cmd_valid_q || !regs_enable_q || buf_halted ||
-                         regs_cmd_fields_bad || regs_cmd_start_bad;
-
-  wire regs_cmd_try = regs_write && regs_hit_cmd;
-  wire regs_cmd_issue = regs_cmd_try && !regs_cmd_refuse;
-  wire regs_cmd_reject = regs_cmd_try && regs_cmd_refuse;
-
-  wire regs_period_bad = (pwdata[DATA_W-1:TIC_PERIOD_LSB] == {(DATA_W - TIC_PERIOD_LSB) {1'b0}}) &&
-                         (pwdata[TIC_PERIOD_LSB-1:0] != {TIC_PERIOD_LSB{1'b0}});
-
-  wire regs_wr_refused = (regs_hit_cmd && regs_cmd_refuse) || (regs_hit_coef && regs_spacing_bad) ||
-                         (regs_hit_period && regs_period_bad);
-  wire regs_error = !regs_mapped || (pwrite && regs_wr_refused);
-
-  // ---------------------------------------------------------------------------
-  // Bank configuration
-  // ---------------------------------------------------------------------------
-  wire regs_enable_d = (regs_write && regs_hit_ctrl) ? pwdata[0] : regs_enable_q;
-
-  wire [PAD_W-1:0] regs_rpt_en_pad = {{(PAD_W - CHANNELS) {1'b0}}, regs_rpt_en_q};
-  wire [FULL_W-1:0] regs_rpt_en_lo_wr = {regs_rpt_en_pad[FULL_W-1:DATA_W], pwdata};
-  wire [FULL_W-1:0] regs_rpt_en_hi_wr = {pwdata[FULL_W-DATA_W-1:0], regs_rpt_en_pad[DATA_W-1:0]};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_enable_q     <= 1'b0;
-      regs_if_word_q    <= {GA_TRK_WORD_W{1'b0}};
-      regs_tic_lo_q     <= {DATA_W{1'b0}};
-      regs_tic_hi_q     <= {HI_W{1'b0}};
-      regs_tic_period_q <= {GA_TRK_WORD_W{1'b0}};
-      regs_tic_arm_q    <= 1'b0;
-      regs_rpt_en_q     <= {CHANNELS{1'b1}};
-      regs_irq_enable_q <= {GA_TRK_IRQ_W{1'b0}};
-    end else begin
-      regs_enable_q  <= regs_enable_d;
-      regs_tic_arm_q <= regs_write && regs_hit_tic_hi && regs_enable_q;
-      if (regs_write) begin
-        if (regs_hit_if) regs_if_word_q <= pwdata;
-        if (regs_hit_tic_lo) regs_tic_lo_q <= pwdata;
-        if (regs_hit_tic_hi) regs_tic_hi_q <= pwdata[HI_W-1:0];
-        if (regs_hit_period && !regs_period_bad) regs_tic_period_q <= pwdata;
-        if (regs_hit_en_lo) regs_rpt_en_q <= regs_rpt_en_lo_wr[CHANNELS-1:0];
-        if (regs_hit_en_hi) regs_rpt_en_q <= regs_rpt_en_hi_wr[CHANNELS-1:0];
-        if (regs_hit_irq_en) regs_irq_enable_q <= pwdata[GA_TRK_IRQ_W-1:0];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Command staging and issue
-  // ---------------------------------------------------------------------------
-  // The issued command is copied out of the staging registers, so software
-  // can stage the next one while the loop engine has not taken it yet.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_stage_sample_q <= {GA_TRK_COUNT_W{1'b0}};
-      regs_stage_carr_q   <= {GA_TRK_WORD_W{1'b0}};
-      regs_stage_code_q   <= GA_TRK_CODE_NOM;
-      regs_stage_frac_q   <= {GA_TRK_WORD_W{1'b0}};
-      regs_stage_g2_q     <= {GA_TRK_G_W{1'b0}};
-      regs_stage_len_q    <= {GA_TRK_LEN_W{1'b0}};
-      regs_stage_bp_q     <= {GA_TRK_BP_W{1'b0}};
-      regs_stage_pull_q   <= {GA_TRK_SET_W{1'b0}};
-      regs_stage_track_q  <= {GA_TRK_SET_W{1'b0}};
-    end else if (regs_write) begin
-      if (regs_hit_smp_lo) regs_stage_sample_q[DATA_W-1:0] <= pwdata;
-      if (regs_hit_smp_hi) regs_stage_sample_q[GA_TRK_COUNT_W-1:DATA_W] <= pwdata[HI_W-1:0];
-      if (regs_hit_carr) regs_stage_carr_q <= pwdata;
-      if (regs_hit_code) regs_stage_code_q <= pwdata;
-      if (regs_hit_frac) regs_stage_frac_q <= pwdata;
-      if (regs_hit_param) begin
-        regs_stage_g2_q    <= pwdata[GA_TRK_G_W-1:0];
-        regs_stage_len_q   <= pwdata[PARAM_LEN_LSB+:GA_TRK_LEN_W];
-        regs_stage_bp_q    <= pwdata[PARAM_BP_LSB+:GA_TRK_BP_W];
-        regs_stage_pull_q  <= pwdata[PARAM_PULL_LSB+:GA_TRK_SET_W];
-        regs_stage_track_q <= pwdata[PARAM_TRACK_LSB+:GA_TRK_SET_W];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_cmd_valid_q <= 1'b0;
-    end else if (!regs_enable_d) begin
-      regs_cmd_valid_q <= 1'b0;
-    end else if (regs_cmd_issue) begin
-      regs_cmd_valid_q <= 1'b1;
-    end else if (loop_cmd_ready) begin
-      regs_cmd_valid_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_cmd_op_q     <= {GA_TRK_OP_W{1'b0}};
-      regs_cmd_chan_q   <= {GA_TRK_CHAN_W{1'b0}};
-      regs_cmd_sample_q <= {GA_TRK_COUNT_W{1'b0}};
-      regs_cmd_carr_q   <= {GA_TRK_WORD_W{1'b0}};
-      regs_cmd_code_q   <= {GA_TRK_WORD_W{1'b0}};
-      regs_cmd_frac_q   <= {GA_TRK_WORD_W{1'b0}};
-      regs_cmd_g2_q     <= {GA_TRK_G_W{1'b0}};
-      regs_cmd_len_q    <= {GA_TRK_LEN_W{1'b0}};
-      regs_cmd_bp_q     <= {GA_TRK_BP_W{1'b0}};
-      regs_cmd_pull_q   <= {GA_TRK_SET_W{1'b0}};
-      regs_cmd_track_q  <= {GA_TRK_SET_W{1'b0}};
-    end else if (regs_cmd_issue) begin
-      regs_cmd_op_q     <= regs_wr_op;
-      regs_cmd_chan_q   <= regs_wr_chan;
-      regs_cmd_sample_q <= regs_stage_sample_q;
-      regs_cmd_carr_q   <= regs_stage_carr_q;
-      regs_cmd_code_q   <= regs_stage_code_q;
-      regs_cmd_frac_q   <= regs_stage_frac_q;
-      regs_cmd_g2_q     <= regs_stage_g2_q;
-      regs_cmd_len_q    <= regs_stage_len_q;
-      regs_cmd_bp_q     <= regs_stage_bp_q;
-      regs_cmd_pull_q   <= regs_stage_pull_q;
-      regs_cmd_track_q  <= regs_stage_track_q;
-    end
-  end
+  ga_trk_regs_cmd #(
+      .CHANNELS(CHANNELS)
+  ) u_cmd (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pwdata         (pwdata),
+      .regs_write     (regs_write),
+      .regs_sel_ctrl  (regs_sel_ctrl),
+      .regs_sel_smp_lo(regs_sel_smp_lo),
+      .regs_sel_smp_hi(regs_sel_smp_hi),
+      .regs_sel_carr  (regs_sel_carr),
+      .regs_sel_code  (regs_sel_code),
+      .regs_sel_frac  (regs_sel_frac),
+      .regs_sel_param (regs_sel_param),
+      .regs_sel_cmd   (regs_sel_cmd),
+      .regs_cmd_refuse(regs_cmd_refuse),
+      .regs_cmd_reject(regs_cmd_reject),
+      .regs_cmd_rdata (regs_cmd_rdata),
+      .regs_enable    (regs_enable),
+      .buf_halted     (buf_halted),
+      .regs_cmd_valid (regs_cmd_valid),
+      .loop_cmd_ready (loop_cmd_ready),
+      .regs_cmd_op    (regs_cmd_op),
+      .regs_cmd_chan  (regs_cmd_chan),
+      .regs_cmd_sample(regs_cmd_sample),
+      .regs_cmd_carr  (regs_cmd_carr),
+      .regs_cmd_code  (regs_cmd_code),
+      .regs_cmd_frac  (regs_cmd_frac),
+      .regs_cmd_g2    (regs_cmd_g2),
+      .regs_cmd_len   (regs_cmd_len),
+      .regs_cmd_bp    (regs_cmd_bp),
+      .regs_cmd_pull  (regs_cmd_pull),
+      .regs_cmd_track (regs_cmd_track)
+  );
 
   // ---------------------------------------------------------------------------
   // Coefficient buffer
   // ---------------------------------------------------------------------------
-  // The sets are held by the loop engine. A COEF write is buffered and
-  // completes at once, and the loop engine applies it between two of its
-  // entries. A read is sent once the buffer is empty and completes in the
-  // cycle after its grant with the word.
-  wire regs_coef_write = regs_write && regs_hit_coef && !regs_spacing_bad;
-  wire regs_coef_read_start = regs_coef_access && !pwrite && !regs_cf_valid_q && !regs_cf_ret_q;
-  wire [DATA_W-1:0] regs_coef_mask = COEF_MASK[regs_coef_word*DATA_W+:DATA_W];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_cf_valid_q <= 1'b0;
-      regs_cf_we_q    <= 1'b0;
-      regs_cf_addr_q  <= {GA_TRK_CF_ADDR_W{1'b0}};
-      regs_cf_data_q  <= {DATA_W{1'b0}};
-      regs_cf_ret_q   <= 1'b0;
-    end else begin
-      regs_cf_ret_q <= regs_cf_valid_q && loop_cf_gnt && !regs_cf_we_q;
-      if (regs_coef_write || regs_coef_read_start) begin
-        regs_cf_valid_q <= 1'b1;
-        regs_cf_we_q    <= pwrite;
-        regs_cf_addr_q  <= paddr[6:2];
-        regs_cf_data_q  <= pwdata & regs_coef_mask;
-      end else if (loop_cf_gnt) begin
-        regs_cf_valid_q <= 1'b0;
-      end
-    end
-  end
+  ga_trk_regs_coef u_coef (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pwrite          (pwrite),
+      .pwdata          (pwdata),
+      .regs_access     (regs_access),
+      .regs_write      (regs_write),
+      .regs_sel_coef   (regs_sel_coef),
+      .regs_index      (regs_index),
+      .regs_next_word  (paddr[4:2]),
+      .regs_coef_ready (regs_coef_ready),
+      .regs_spacing_bad(regs_spacing_bad),
+      .regs_coef_rdata (regs_coef_rdata),
+      .regs_cf_req     (regs_cf_req),
+      .regs_cf_we      (regs_cf_we),
+      .regs_cf_addr    (regs_cf_addr),
+      .regs_cf_wdata   (regs_cf_wdata),
+      .loop_cf_gnt     (loop_cf_gnt),
+      .loop_cf_rdata   (loop_cf_rdata)
+  );
 
   // ---------------------------------------------------------------------------
-  // Loop engine output
+  // Report FIFO, measurement rows and sequence lock
   // ---------------------------------------------------------------------------
-  // The port is held in the cycle that the APB read owns the RAM, so a read
-  // sees the FIFO and the measurement rows as they are when it completes.
-  wire regs_hold = regs_rd_s2;
-  wire regs_out_take = loop_out_valid && !regs_hold;
-  wire regs_out_rpt = regs_out_take && (loop_out_type == GA_TRK_O_REPORT);
-  wire regs_out_meas = regs_out_take && (loop_out_type == GA_TRK_O_MEAS);
-  wire regs_out_set = regs_out_take && (loop_out_type == GA_TRK_O_SET_DONE);
+  ga_trk_regs_store #(
+      .CHANNELS(CHANNELS)
+  ) u_store (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_enable        (regs_enable),
+      .regs_rpt_en        (regs_rpt_en),
+      .regs_sel_seq       (regs_sel_seq),
+      .regs_sel_written_lo(regs_sel_written_lo),
+      .regs_sel_written_hi(regs_sel_written_hi),
+      .regs_sel_rpt_hi    (regs_sel_rpt_hi),
+      .regs_sel_meas      (regs_sel_meas),
+      .regs_meas_addr     (paddr[10:2]),
+      .regs_ram_read      (regs_ram_read),
+      .regs_ram_done      (regs_ram_done),
+      .regs_rd_blank      (regs_rd_blank),
+      .regs_store_rdata   (regs_store_rdata),
+      .loop_out_valid     (loop_out_valid),
+      .regs_out_ready     (regs_out_ready),
+      .loop_out_type      (loop_out_type),
+      .loop_out_chan      (loop_out_chan),
+      .loop_out_row       (loop_out_row),
+      .loop_rpt_chan      (loop_out_data[GA_TRK_RPT_CHAN+:GA_TRK_CHAN_W]),
+      .loop_rpt_change    (loop_out_data[GA_TRK_RPT_CHANGE]),
+      .regs_push          (regs_push),
+      .regs_drop          (regs_drop),
+      .regs_out_set       (regs_out_set),
+      .regs_state_change  (regs_state_change),
+      .regs_fifo_count    (regs_fifo_count),
+      .regs_ram_en        (regs_ram_en),
+      .regs_ram_we        (regs_ram_we),
+      .regs_ram_addr      (regs_ram_addr),
+      .regs_ram_rdata     (regs_ram_rdata)
+  );
 
-  // Pointers carry one wrap bit, so the count is their difference.
-  wire [FIFO_CNT_W-1:0] regs_fifo_count = regs_fifo_wr_q - regs_fifo_rd_q;
-  wire regs_fifo_same = (regs_fifo_wr_q[FIFO_PTR_W-2:0] == regs_fifo_rd_q[FIFO_PTR_W-2:0]);
-  wire regs_fifo_wrap = (regs_fifo_wr_q[FIFO_PTR_W-1] != regs_fifo_rd_q[FIFO_PTR_W-1]);
-  wire regs_fifo_full = regs_fifo_same && regs_fifo_wrap;
-  wire regs_fifo_empty = regs_fifo_same && !regs_fifo_wrap;
-
-  wire [GA_TRK_CHAN_W-1:0] regs_rpt_chan = loop_out_data[GA_TRK_RPT_CHAN+:GA_TRK_CHAN_W];
-  wire regs_rpt_change = loop_out_data[GA_TRK_RPT_CHANGE];
-  wire regs_rpt_keep = regs_out_rpt && (regs_rpt_change || regs_rpt_en_pad[regs_rpt_chan]);
-  wire regs_push = regs_rpt_keep && !regs_fifo_full;
-  wire regs_drop = regs_rpt_keep && regs_fifo_full;
-  wire regs_pop = regs_ready && !pwrite && regs_hit_rpt_hi && !regs_fifo_empty;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_fifo_wr_q <= {FIFO_PTR_W{1'b0}};
-      regs_fifo_rd_q <= {FIFO_PTR_W{1'b0}};
-    end else begin
-      if (regs_push) regs_fifo_wr_q <= regs_fifo_wr_q + 1'b1;
-      if (regs_pop) regs_fifo_rd_q <= regs_fifo_rd_q + 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Sequence lock
-  // ---------------------------------------------------------------------------
-  // A set cut short by clearing CTRL.ENABLE leaves SEQ odd. The next set
-  // then steps it by two at its first row and to the next even value at its
-  // end, so no reader accepts words of the broken set.
-  wire regs_set_first = regs_out_meas && !regs_set_open_q;
-  wire regs_set_empty = regs_out_set && !regs_set_open_q;
-  wire regs_seq_odd = regs_seq_q[0];
-
-  // One incrementer serves both steps. A step by two keeps bit 0 and
-  // carries into bit 1, and a step by one flips bit 0 and carries when it
-  // was set.
-  wire regs_seq_two = (regs_set_first && regs_seq_odd) || (regs_set_empty && !regs_seq_odd);
-  wire regs_seq_one = (regs_set_first || regs_out_set) && !regs_seq_two;
-  wire regs_seq_carry = regs_seq_two || (regs_seq_one && regs_seq_odd);
-  wire [SEQ_W-1:0] regs_seq_next = {
-    regs_seq_q[SEQ_W-1:1] + {{(SEQ_W - 2) {1'b0}}, regs_seq_carry}, regs_seq_odd ^ regs_seq_one
-  };
-
-  wire regs_row_last = regs_out_meas && (loop_out_row == ROW_LAST);
-  wire [CHANNELS-1:0] regs_written_set;
-
-  genvar chan;
-  generate
-    for (chan = 0; chan < CHANNELS; chan = chan + 1) begin : g_written
-      assign regs_written_set[chan] = regs_row_last && (loop_out_chan == chan);
-    end
-  endgenerate
-
-  wire regs_written_clear = regs_set_first || regs_set_empty;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_seq_q      <= {SEQ_W{1'b0}};
-      regs_set_open_q <= 1'b0;
-      regs_written_q  <= {CHANNELS{1'b0}};
-    end else begin
-      regs_seq_q <= regs_seq_next;
-      regs_written_q <= (regs_written_clear ? {CHANNELS{1'b0}} : regs_written_q) | regs_written_set;
-      if (!regs_enable_q || regs_out_set) regs_set_open_q <= 1'b0;
-      else if (regs_out_meas) regs_set_open_q <= 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // RAM port
-  // ---------------------------------------------------------------------------
-  // Measurement row r of channel c is at 64 + 4 c + r. The read row comes
-  // from paddr and the FIFO read pointer, which both stay put until the read
-  // completes.
-  wire [GA_TRK_RAM_AW-1:0] regs_meas_row = GA_TRK_MEAS_BASE[GA_TRK_RAM_AW-1:0] +
-                                           {regs_meas_chan, regs_meas_word[2:1]};
-  wire [GA_TRK_RAM_AW-1:0] regs_out_row = GA_TRK_MEAS_BASE[GA_TRK_RAM_AW-1:0] +
-                                          {loop_out_chan, loop_out_row};
-  wire [GA_TRK_RAM_AW-1:0] regs_rd_row = regs_hit_meas ? regs_meas_row :
-                                         {2'b00, regs_fifo_rd_q[FIFO_PTR_W-2:0]};
-
-  wire regs_ram_write = regs_push || regs_out_meas;
-
-  assign regs_ram_en = regs_rd_s2 || regs_ram_write;
-  assign regs_ram_we = regs_ram_write;
-  assign regs_ram_addr  = regs_rd_s2 ? regs_rd_row :
-                          regs_out_meas ? regs_out_row : {2'b00, regs_fifo_wr_q[FIFO_PTR_W-2:0]};
   assign regs_ram_wdata = loop_out_data;
-
-  // ---------------------------------------------------------------------------
-  // Read pipeline
-  // ---------------------------------------------------------------------------
-  wire regs_rd_hi = regs_hit_meas ? regs_meas_word[0] : regs_hit_rpt_hi;
-  wire [DATA_W-1:0] regs_rd_word = regs_rd_hi ? regs_ram_rdata[GA_TRK_RAM_DW-1:DATA_W] :
-                                                regs_ram_rdata[DATA_W-1:0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_rd_s1 <= 1'b0;
-      regs_rd_s2 <= 1'b0;
-      regs_rd_s3 <= 1'b0;
-    end else begin
-      regs_rd_s1 <= regs_rd_start;
-      regs_rd_s2 <= regs_rd_s1;
-      regs_rd_s3 <= regs_rd_s2;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Interrupt causes and command errors
-  // ---------------------------------------------------------------------------
-  wire regs_loop_err = loop_err_valid && (loop_err_code != GA_TRK_OP_NONE);
-
-  wire [GA_TRK_IRQ_W-1:0] regs_irq_event;
-  assign regs_irq_event[GA_TRK_IRQ_RPT]    = regs_push;
-  assign regs_irq_event[GA_TRK_IRQ_SET]    = regs_out_set;
-  assign regs_irq_event[GA_TRK_IRQ_STATE]  = regs_out_rpt && regs_rpt_change;
-  assign regs_irq_event[GA_TRK_IRQ_CMDERR] = regs_cmd_reject || regs_loop_err;
-  assign regs_irq_event[GA_TRK_IRQ_OVF]    = regs_drop;
-  assign regs_irq_event[GA_TRK_IRQ_OVR]    = buf_ovr;
-
-  wire [GA_TRK_IRQ_W-1:0] regs_irq_clear = (regs_write && regs_hit_irq_st) ?
-      pwdata[GA_TRK_IRQ_W-1:0] : {GA_TRK_IRQ_W{1'b0}};
-
-  wire [ERR_W-1:0] regs_err_event = ({{(ERR_W - 1) {1'b0}}, regs_cmd_reject} << ERR_REJECT) |
-                                    ({{(ERR_W - 1) {1'b0}}, regs_loop_err} << loop_err_code);
-  wire [ERR_W-1:0] regs_err_clear = (regs_write && regs_hit_err) ? pwdata[ERR_W-1:0] :
-                                                                   {ERR_W{1'b0}};
-
-  // A loop error and a REJECT in one cycle leave the loop error's channel.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_irq_status_q <= {GA_TRK_IRQ_W{1'b0}};
-      regs_err_q        <= {ERR_W{1'b0}};
-      regs_err_chan_q   <= {GA_TRK_CHAN_W{1'b0}};
-    end else begin
-      regs_irq_status_q <= (regs_irq_status_q & ~regs_irq_clear) | regs_irq_event;
-      regs_err_q        <= (regs_err_q & ~regs_err_clear) | regs_err_event;
-      if (regs_loop_err) regs_err_chan_q <= loop_err_chan;
-      else if (regs_cmd_reject) regs_err_chan_q <= regs_wr_chan;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Drop count and load
-  // ---------------------------------------------------------------------------
-  wire regs_drop_write = regs_write && regs_hit_drop;
-  wire regs_load_write = regs_write && regs_hit_load;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_drop_q <= {DROP_W{1'b0}};
-    end else if (regs_drop_write) begin
-      regs_drop_q <= {{(DROP_W - 1) {1'b0}}, regs_drop};
-    end else if (regs_drop && (regs_drop_q != DROP_MAX)) begin
-      regs_drop_q <= regs_drop_q + 1'b1;
-    end
-  end
-
-  // A run is compared one cycle after it is counted, so a LOAD write clears
-  // the worst case found in its own cycle. Each worst case keeps a flag for
-  // run < worst. With the flag clear the worst case follows the run, and with
-  // it set the run can only catch up by one per cycle, so an equality test
-  // stands in for a magnitude compare.
-  wire [GA_TRK_CYCLES_W-1:0] regs_block_inc = regs_block_run_q + 1'b1;
-  wire [GA_TRK_UPD_W-1:0] regs_upd_inc = regs_upd_run_q + 1'b1;
-  wire regs_block_meet = corr_busy && (regs_block_inc == regs_block_max_q);
-  wire regs_upd_meet = loop_busy && (regs_upd_inc == regs_upd_max_q);
-  wire regs_block_zero = (regs_block_run_q == {GA_TRK_CYCLES_W{1'b0}});
-  wire regs_upd_zero = (regs_upd_run_q == {GA_TRK_UPD_W{1'b0}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_block_run_q <= {GA_TRK_CYCLES_W{1'b0}};
-      regs_block_max_q <= {GA_TRK_CYCLES_W{1'b0}};
-      regs_block_lag_q <= 1'b0;
-      regs_upd_run_q   <= {GA_TRK_UPD_W{1'b0}};
-      regs_upd_max_q   <= {GA_TRK_UPD_W{1'b0}};
-      regs_upd_lag_q   <= 1'b0;
-    end else begin
-      if (!corr_busy) regs_block_run_q <= {GA_TRK_CYCLES_W{1'b0}};
-      else if (regs_block_run_q != BLOCK_MAX) regs_block_run_q <= regs_block_inc;
-      if (!loop_busy) regs_upd_run_q <= {GA_TRK_UPD_W{1'b0}};
-      else if (regs_upd_run_q != UPD_MAX) regs_upd_run_q <= regs_upd_inc;
-
-      regs_block_lag_q <= !regs_load_write &&
-                          (regs_block_lag_q ? !regs_block_meet : (!corr_busy && !regs_block_zero));
-      regs_upd_lag_q <= !regs_load_write &&
-                        (regs_upd_lag_q ? !regs_upd_meet : (!loop_busy && !regs_upd_zero));
-
-      if (regs_load_write) begin
-        regs_block_max_q <= {GA_TRK_CYCLES_W{1'b0}};
-        regs_upd_max_q   <= {GA_TRK_UPD_W{1'b0}};
-      end else begin
-        if (!regs_block_lag_q) regs_block_max_q <= regs_block_run_q;
-        if (!regs_upd_lag_q) regs_upd_max_q <= regs_upd_run_q;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Read data
-  // ---------------------------------------------------------------------------
-  // Each page forms its word from its own index bits, and the pages are then
-  // merged as an AND-OR on their hits.
-  wire [PAD_W-1:0] regs_written_pad = {{(PAD_W - CHANNELS) {1'b0}}, regs_written_q};
-  wire regs_chan_exists = (regs_st_chan <= CHAN_LAST);
-  wire [GA_TRK_STATUS_W-1:0] regs_status = regs_chan_exists ? loop_st_data :
-                                                               {GA_TRK_STATUS_W{1'b0}};
-  wire [GA_TRK_STATE_W-1:0] regs_state = regs_status[GA_TRK_STS_STATE+:GA_TRK_STATE_W];
-
-  wire [DATA_W-1:0] regs_meas_blank = (regs_meas_word == MEAS_W1) ?
-      {{(DATA_W - MEAS_STATE_LSB - GA_TRK_STATE_W) {1'b0}}, regs_state,
-       {MEAS_STATE_LSB{1'b0}}} : {DATA_W{1'b0}};
-
-  wire [DATA_W-1:0] regs_ram_word = regs_hit_meas ?
-      (regs_written_pad[regs_meas_chan] ? regs_rd_word : regs_meas_blank) :
-      (regs_fifo_empty ? {DATA_W{1'b0}} : regs_rd_word);
-
-  wire [DATA_W-1:0] regs_status_word = {
-    {(DATA_W - STATUS_COUNT_LSB - FIFO_CNT_W) {1'b0}},
-    regs_fifo_count,
-    5'd0,
-    regs_cmd_valid_q,
-    buf_halted,
-    regs_enable_q
-  };
-
-  wire [DATA_W-1:0] regs_param_word = {
-    {(DATA_W - PARAM_TRACK_LSB - GA_TRK_SET_W) {1'b0}},
-    regs_stage_track_q,
-    {(PARAM_TRACK_LSB - PARAM_PULL_LSB - GA_TRK_SET_W) {1'b0}},
-    regs_stage_pull_q,
-    {(PARAM_PULL_LSB - PARAM_BP_LSB - GA_TRK_BP_W) {1'b0}},
-    regs_stage_bp_q,
-    {(PARAM_BP_LSB - PARAM_LEN_LSB - GA_TRK_LEN_W) {1'b0}},
-    regs_stage_len_q,
-    {(PARAM_LEN_LSB - GA_TRK_G_W) {1'b0}},
-    regs_stage_g2_q
-  };
-
-  // Low page
-  always @(*) begin
-    case (regs_index)
-      I_ID: regs_low_rd = GA_TRK_ID;
-      I_CTRL: regs_low_rd = {{(DATA_W - 1) {1'b0}}, regs_enable_q};
-      I_STATUS: regs_low_rd = regs_status_word;
-      I_IF_WORD: regs_low_rd = regs_if_word_q;
-      I_TIC_LO: regs_low_rd = regs_tic_lo_q;
-      I_TIC_HI: regs_low_rd = {{(DATA_W - HI_W) {1'b0}}, regs_tic_hi_q};
-      I_TIC_PERIOD: regs_low_rd = regs_tic_period_q;
-      I_SEQ: regs_low_rd = regs_seq_q;
-      I_IRQ_STATUS: regs_low_rd = {{(DATA_W - GA_TRK_IRQ_W) {1'b0}}, regs_irq_status_q};
-      I_IRQ_ENABLE: regs_low_rd = {{(DATA_W - GA_TRK_IRQ_W) {1'b0}}, regs_irq_enable_q};
-      I_CMD_ERR:
-      regs_low_rd = {
-        {(DATA_W - ERR_CHAN_LSB - GA_TRK_CHAN_W) {1'b0}},
-        regs_err_chan_q,
-        {(ERR_CHAN_LSB - ERR_W) {1'b0}},
-        regs_err_q
-      };
-      I_DROP_COUNT: regs_low_rd = {{(DATA_W - DROP_W) {1'b0}}, regs_drop_q};
-      I_RPT_LO, I_RPT_HI: regs_low_rd = regs_ram_word;
-      I_RPT_EN_LO: regs_low_rd = regs_rpt_en_pad[DATA_W-1:0];
-      I_RPT_EN_HI: regs_low_rd = regs_rpt_en_pad[PAD_W-1:DATA_W];
-      I_WRITTEN_LO: regs_low_rd = regs_written_pad[DATA_W-1:0];
-      I_WRITTEN_HI: regs_low_rd = regs_written_pad[PAD_W-1:DATA_W];
-      I_LOAD:
-      regs_low_rd = {
-        {(DATA_W - LOAD_UPD_LSB - GA_TRK_UPD_W) {1'b0}}, regs_upd_max_q, regs_block_max_q
-      };
-      default: regs_low_rd = {DATA_W{1'b0}};
-    endcase
-  end
-
-  // Command page
-  always @(*) begin
-    case (regs_cmd_index)
-      I_SMP_LO: regs_cmd_rd = regs_stage_sample_q[DATA_W-1:0];
-      I_SMP_HI:
-      regs_cmd_rd = {{(DATA_W - HI_W) {1'b0}}, regs_stage_sample_q[GA_TRK_COUNT_W-1:DATA_W]};
-      I_CARR: regs_cmd_rd = regs_stage_carr_q;
-      I_CODE: regs_cmd_rd = regs_stage_code_q;
-      I_FRAC: regs_cmd_rd = regs_stage_frac_q;
-      I_PARAM: regs_cmd_rd = regs_param_word;
-      default: regs_cmd_rd = {DATA_W{1'b0}};
-    endcase
-  end
-
-  wire [DATA_W-1:0] regs_rdata = ({DATA_W{regs_page_low}} & regs_low_rd) |
-                                 ({DATA_W{regs_page_cmd}} & regs_cmd_rd) |
-                                 ({DATA_W{regs_hit_coef}} & loop_cf_rdata) |
-                                 ({DATA_W{regs_hit_sts}} &
-                                  {{(DATA_W - GA_TRK_STATUS_W) {1'b0}}, regs_status}) |
-                                 ({DATA_W{regs_hit_meas}} & regs_ram_word);
-
-  // ---------------------------------------------------------------------------
-  // Outputs
-  // ---------------------------------------------------------------------------
-  assign prdata          = regs_rdata;
-  assign pready          = regs_ready;
-  assign pslverr         = regs_ready && regs_error;
-  assign irq             = |(regs_irq_status_q & regs_irq_enable_q);
-
-  assign regs_enable     = regs_enable_q;
-  assign regs_tic        = {regs_tic_hi_q, regs_tic_lo_q};
-  assign regs_tic_period = regs_tic_period_q;
-  assign regs_tic_arm    = regs_tic_arm_q;
-  assign regs_if_word    = regs_if_word_q;
-
-  assign regs_cmd_valid  = regs_cmd_valid_q;
-  assign regs_cmd_op     = regs_cmd_op_q;
-  assign regs_cmd_chan   = regs_cmd_chan_q;
-  assign regs_cmd_sample = regs_cmd_sample_q;
-  assign regs_cmd_carr   = regs_cmd_carr_q;
-  assign regs_cmd_code   = regs_cmd_code_q;
-  assign regs_cmd_frac   = regs_cmd_frac_q;
-  assign regs_cmd_g2     = regs_cmd_g2_q;
-  assign regs_cmd_len    = regs_cmd_len_q;
-  assign regs_cmd_bp     = regs_cmd_bp_q;
-  assign regs_cmd_pull   = regs_cmd_pull_q;
-  assign regs_cmd_track  = regs_cmd_track_q;
-
-  assign regs_cf_req     = regs_cf_valid_q;
-  assign regs_cf_we      = regs_cf_we_q;
-  assign regs_cf_addr    = regs_cf_addr_q;
-  assign regs_cf_wdata   = regs_cf_data_q;
-  assign regs_out_ready  = !regs_hold;
-  assign regs_st_chan    = paddr[12] ? regs_meas_chan : regs_sts_chan;
 
   // ---------------------------------------------------------------------------
   // Size check

@@ -1,5 +1,5 @@
 // =============================================================================
-// ga_trk_regs_sva.sv : APB, report FIFO, sequence lock and RAM port checks
+// ga_trk_regs_sva.sv : registers unit checks at its ports
 // =============================================================================
 
 module ga_trk_regs_sva #(
@@ -36,6 +36,7 @@ module ga_trk_regs_sva #(
     input logic [         1:0] regs_cmd_track,
     input logic                loop_err_valid,
     input logic [         1:0] loop_err_code,
+    input logic [         5:0] loop_err_chan,
     input logic                regs_cf_req,
     input logic                regs_cf_we,
     input logic [         4:0] regs_cf_addr,
@@ -51,22 +52,11 @@ module ga_trk_regs_sva #(
     input logic                regs_ram_en,
     input logic                regs_ram_we,
     input logic [         7:0] regs_ram_addr,
-    input logic                regs_rd_s1,
-    input logic                regs_rd_s2,
     input logic                regs_push,
     input logic                regs_drop,
-    input logic                regs_pop,
     input logic [         6:0] regs_fifo_count,
-    input logic [        31:0] regs_seq_q,
-    input logic                regs_set_open_q,
-    input logic [CHANNELS-1:0] regs_written_q,
-    input logic [         5:0] regs_irq_status_q,
-    input logic [         5:0] regs_irq_enable_q,
-    input logic [         3:0] regs_err_q,
     input logic                corr_busy,
-    input logic                loop_busy,
-    input logic [        15:0] regs_block_max_q,
-    input logic [         7:0] regs_upd_max_q
+    input logic                loop_busy
 );
 
   // ---------------------------------------------------------------------------
@@ -82,6 +72,7 @@ module ga_trk_regs_sva #(
   localparam logic [13:0] R_TIC_PERIOD  = 14'h018;
   localparam logic [13:0] R_SEQ         = 14'h01C;
   localparam logic [13:0] R_IRQ_STATUS  = 14'h020;
+  localparam logic [13:0] R_IRQ_ENABLE  = 14'h024;
   localparam logic [13:0] R_CMD_ERR     = 14'h028;
   localparam logic [13:0] R_DROP_COUNT  = 14'h02C;
   localparam logic [13:0] R_RPT_LO      = 14'h030;
@@ -143,6 +134,7 @@ module ga_trk_regs_sva #(
   logic [47:0] sva_rpt_en;
   logic        sva_enable;
   logic [31:0] sva_period;
+  logic [ 5:0] sva_irq_en;
 
   wire sva_access    = psel && penable;
   wire sva_done      = sva_access && pready;
@@ -187,6 +179,7 @@ module ga_trk_regs_sva #(
       sva_rpt_en <= '1;
       sva_enable <= 1'b0;
       sva_period <= '0;
+      sva_irq_en <= '0;
     end else begin
       sva_live  <= 1'b1;
       sva_stall <= (sva_access && !pready) ? sva_stall + 1 : 0;
@@ -202,6 +195,7 @@ module ga_trk_regs_sva #(
           R_RPT_EN_HI: sva_rpt_en[47:32] <= pwdata[15:0];
           R_CTRL: sva_enable <= pwdata[0];
           R_TIC_PERIOD: if (!sva_period_bad) sva_period <= pwdata;
+          R_IRQ_ENABLE: sva_irq_en <= pwdata[5:0];
           default: ;
         endcase
       end
@@ -217,7 +211,6 @@ module ga_trk_regs_sva #(
   logic          sva_cf_held_last;
   logic [  37:0] sva_cf_last;
   logic          sva_tic_hi_last;
-  logic [  31:0] sva_seq_last;
   logic          sva_out_stall_last;
   logic [  73:0] sva_out_last;
 
@@ -239,8 +232,7 @@ module ga_trk_regs_sva #(
     sva_cf_req_last  <= regs_cf_req;
     sva_cf_held_last <= regs_cf_req && !loop_cf_gnt;
     sva_cf_last      <= {regs_cf_we, regs_cf_addr, regs_cf_wdata};
-    sva_seq_last  <= regs_seq_q;
-    sva_out_last  <= sva_out_fields;
+    sva_out_last     <= sva_out_fields;
   end
 
   // ---------------------------------------------------------------------------
@@ -368,7 +360,7 @@ module ga_trk_regs_sva #(
 
   a_cmd_reject :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sva_cmd_write && sva_cmd_bad |=> regs_irq_status_q[3] && regs_err_q[0] && !sva_cmd_new);
+      sva_cmd_write && sva_cmd_bad |=> !sva_cmd_new && (irq || !sva_irq_en[3]));
 
   a_cmd_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) !regs_enable |-> !regs_cmd_valid);
@@ -444,17 +436,11 @@ module ga_trk_regs_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_push |-> int'(regs_fifo_count) < FIFO_DEPTH);
 
-  a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_pop |-> regs_fifo_count != 0);
-
   a_push_match :
   assert property (@(posedge clk) disable iff (!rst_n) regs_push == sva_push);
 
   a_drop_only_full :
   assert property (@(posedge clk) disable iff (!rst_n) regs_drop |-> sva_full && sva_keep);
-
-  a_pop_match :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_pop == sva_pop);
 
   // Every report that passes the enables is either pushed or counted
   a_no_report_lost :
@@ -498,32 +484,38 @@ module ga_trk_regs_sva #(
   wire [5:0] sva_irq_clear = (sva_wr && paddr == R_IRQ_STATUS) ? pwdata[5:0] : 6'd0;
   wire [3:0] sva_err_clear = (sva_wr && paddr == R_CMD_ERR) ? pwdata[3:0] : 4'd0;
 
-  logic [5:0] sva_irq_expect;
-  logic [3:0] sva_err_expect;
+  // Sticky registers kept from the causes alone
+  logic [5:0] sva_irq_st;
+  logic [3:0] sva_err;
+  logic [5:0] sva_err_chan;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sva_irq_expect <= '0;
-      sva_err_expect <= '0;
+      sva_irq_st   <= '0;
+      sva_err      <= '0;
+      sva_err_chan <= '0;
     end else begin
-      sva_irq_expect <= (regs_irq_status_q & ~sva_irq_clear) | sva_irq_event;
-      sva_err_expect <= (regs_err_q & ~sva_err_clear) | sva_err_event;
+      sva_irq_st <= (sva_irq_st & ~sva_irq_clear) | sva_irq_event;
+      sva_err    <= (sva_err & ~sva_err_clear) | sva_err_event;
+      if (loop_err_valid && loop_err_code != 2'd0) sva_err_chan <= loop_err_chan;
+      else if (sva_cmd_write && sva_cmd_bad) sva_err_chan <= sva_chan;
     end
   end
 
-  a_irq_w1c :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_irq_status_q == sva_irq_expect);
-
-  a_err_w1c :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_err_q == sva_err_expect);
-
   a_irq_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sva_rd && paddr == R_IRQ_STATUS |-> prdata == {26'd0, regs_irq_status_q});
+      sva_rd && paddr == R_IRQ_STATUS |-> prdata == {26'd0, sva_irq_st});
+
+  a_irq_enable_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sva_rd && paddr == R_IRQ_ENABLE |-> prdata == {26'd0, sva_irq_en});
+
+  a_err_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sva_rd && paddr == R_CMD_ERR |-> prdata == {18'd0, sva_err_chan, 4'd0, sva_err});
 
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      irq == |(regs_irq_status_q & regs_irq_enable_q));
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(sva_irq_st & sva_irq_en));
 
   a_chan_status_read :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -535,12 +527,6 @@ module ga_trk_regs_sva #(
   a_out_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       sva_out_stall_last |-> loop_out_valid && sva_out_fields == sva_out_last);
-
-  a_out_hold_read :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_rd_s2 |-> !regs_out_ready);
-
-  a_out_ready_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !regs_rd_s2 |-> regs_out_ready);
 
   // ---------------------------------------------------------------------------
   // Sequence lock and written vector
@@ -580,23 +566,6 @@ module ga_trk_regs_sva #(
       end
     end
   end
-
-  a_seq_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_seq_q == sva_seq);
-
-  a_written_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_written_q == sva_written);
-
-  a_seq_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      regs_seq_q != sva_seq_last |-> regs_seq_q - sva_seq_last inside {32'd1, 32'd2});
-
-  a_seq_open_odd :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_set_open_q |-> regs_seq_q[0]);
-
-  a_seq_done_even :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sva_out_set |=> !regs_seq_q[0] && regs_irq_status_q[1]);
 
   a_seq_read :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -639,94 +608,47 @@ module ga_trk_regs_sva #(
   // ---------------------------------------------------------------------------
   // Load register
   // ---------------------------------------------------------------------------
-  // Runs are measured here from the busy inputs. A finished run must show in
-  // LOAD unless a LOAD write meets the cycle after it, and LOAD never drops
-  // except at a write.
+  // Worst cases from the busy inputs alone, compared one cycle after they
+  // are counted as the datasheet's LOAD write rule requires
   int unsigned        sva_block_run;
   int unsigned        sva_upd_run;
-  logic        [ 7:0] sva_upd_last;
-  logic        [15:0] sva_block_last;
-  logic               sva_load_wr_last;
-  logic               sva_block_end_last;
-  logic               sva_upd_end_last;
-  logic        [15:0] sva_block_len_last;
-  logic        [ 7:0] sva_upd_len_last;
+  logic        [15:0] sva_block_worst;
+  logic        [ 7:0] sva_upd_worst;
 
   wire                sva_load_wr = sva_wr && paddr == R_LOAD;
-  wire                sva_block_end = !corr_busy && sva_block_run != 0 && !sva_load_wr;
-  wire                sva_upd_end = !loop_busy && sva_upd_run != 0 && !sva_load_wr;
   wire         [15:0] sva_block_len = sva_block_run > 32'hFFFF ? 16'hFFFF : 16'(sva_block_run);
   wire         [ 7:0] sva_upd_len = sva_upd_run > 32'hFF ? 8'hFF : 8'(sva_upd_run);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sva_block_run    <= 0;
-      sva_upd_run      <= 0;
-      sva_load_wr_last <= 1'b0;
-    end else begin
-      sva_block_run    <= corr_busy ? sva_block_run + 1 : 0;
-      sva_upd_run      <= loop_busy ? sva_upd_run + 1 : 0;
-      sva_load_wr_last <= sva_load_wr;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    sva_block_last     <= regs_block_max_q;
-    sva_upd_last       <= regs_upd_max_q;
-    sva_block_end_last <= sva_block_end;
-    sva_upd_end_last   <= sva_upd_end;
-    sva_block_len_last <= sva_block_len;
-    sva_upd_len_last   <= sva_upd_len;
-  end
-
-  a_load_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sva_load_wr |=> regs_block_max_q == 0 && regs_upd_max_q == 0);
-
-  a_load_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !sva_load_wr_last |-> regs_block_max_q >= sva_block_last && regs_upd_max_q >= sva_upd_last);
-
-  a_load_block_run :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sva_block_end_last |-> regs_block_max_q >= sva_block_len_last);
-
-  a_load_update_run :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sva_upd_end_last |-> regs_upd_max_q >= sva_upd_len_last);
-
-  // Worst cases from the busy inputs alone, compared one cycle after they
-  // are counted as the datasheet's LOAD write rule requires
-  logic [15:0] sva_block_worst;
-  logic [ 7:0] sva_upd_worst;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sva_block_worst <= '0;
-      sva_upd_worst   <= '0;
-    end else if (sva_load_wr) begin
+      sva_block_run   <= 0;
+      sva_upd_run     <= 0;
       sva_block_worst <= '0;
       sva_upd_worst   <= '0;
     end else begin
-      if (sva_block_len > sva_block_worst) sva_block_worst <= sva_block_len;
-      if (sva_upd_len > sva_upd_worst) sva_upd_worst <= sva_upd_len;
+      sva_block_run <= corr_busy ? sva_block_run + 1 : 0;
+      sva_upd_run   <= loop_busy ? sva_upd_run + 1 : 0;
+      if (sva_load_wr) begin
+        sva_block_worst <= '0;
+        sva_upd_worst   <= '0;
+      end else begin
+        if (sva_block_len > sva_block_worst) sva_block_worst <= sva_block_len;
+        if (sva_upd_len > sva_upd_worst) sva_upd_worst <= sva_upd_len;
+      end
     end
   end
-
-  a_load_block_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_block_max_q == sva_block_worst);
-
-  a_load_update_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_upd_max_q == sva_upd_worst);
 
   a_load_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sva_rd && paddr == R_LOAD |-> prdata == {8'd0, regs_upd_max_q, regs_block_max_q});
+      sva_rd && paddr == R_LOAD |-> prdata == {8'd0, sva_upd_worst, sva_block_worst});
 
   // ---------------------------------------------------------------------------
   // RAM port
   // ---------------------------------------------------------------------------
-  wire sva_port_users_ok = $onehot0({regs_rd_s2, regs_push, sva_out_meas});
+  // The loop output is held exactly in the cycle that an APB read owns the
+  // port, which ga_trk_regs_store_sva checks.
+  wire sva_port_rd = !regs_out_ready;
+  wire sva_port_users_ok = $onehot0({sva_port_rd, regs_push, sva_out_meas});
 
   a_port_one_user :
   assert property (@(posedge clk) disable iff (!rst_n) sva_port_users_ok);
@@ -736,20 +658,17 @@ module ga_trk_regs_sva #(
       regs_ram_we == (regs_push || sva_out_meas) && (!regs_ram_we || regs_ram_en));
 
   a_port_read :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_ram_en && !regs_ram_we |-> regs_rd_s2);
+  assert property (@(posedge clk) disable iff (!rst_n) regs_ram_en && !regs_ram_we |-> sva_port_rd);
 
-  // The read pipeline owns the port in its second cycle after the start,
-  // with the row of the FIFO head or of the measurement word.
-  a_read_steps :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_rd_s1 |=> regs_rd_s2);
-
+  // A read owns the port with the row of the FIFO head or of the
+  // measurement word.
   a_read_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_rd_s2 |-> int'(regs_ram_addr) == (sva_meas_a ?
+      sva_port_rd |-> int'(regs_ram_addr) == (sva_meas_a ?
           64 + 4 * int'(sva_meas_chan) + int'(sva_meas_word[2:1]) : int'(sva_fifo_rd)));
 
   a_port_read_made :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_rd_s2 |-> regs_ram_en && !regs_ram_we);
+  assert property (@(posedge clk) disable iff (!rst_n) sva_port_rd |-> regs_ram_en && !regs_ram_we);
 
   a_report_row :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -795,6 +714,7 @@ bind ga_trk_regs ga_trk_regs_sva #(
     .regs_cmd_track   (regs_cmd_track),
     .loop_err_valid   (loop_err_valid),
     .loop_err_code    (loop_err_code),
+    .loop_err_chan    (loop_err_chan),
     .regs_cf_req      (regs_cf_req),
     .regs_cf_we       (regs_cf_we),
     .regs_cf_addr     (regs_cf_addr),
@@ -810,20 +730,9 @@ bind ga_trk_regs ga_trk_regs_sva #(
     .regs_ram_en      (regs_ram_en),
     .regs_ram_we      (regs_ram_we),
     .regs_ram_addr    (regs_ram_addr),
-    .regs_rd_s1       (regs_rd_s1),
-    .regs_rd_s2       (regs_rd_s2),
     .regs_push        (regs_push),
     .regs_drop        (regs_drop),
-    .regs_pop         (regs_pop),
     .regs_fifo_count  (regs_fifo_count),
-    .regs_seq_q       (regs_seq_q),
-    .regs_set_open_q  (regs_set_open_q),
-    .regs_written_q   (regs_written_q),
-    .regs_irq_status_q(regs_irq_status_q),
-    .regs_irq_enable_q(regs_irq_enable_q),
-    .regs_err_q       (regs_err_q),
     .corr_busy        (corr_busy),
-    .loop_busy        (loop_busy),
-    .regs_block_max_q (regs_block_max_q),
-    .regs_upd_max_q   (regs_upd_max_q)
+    .loop_busy        (loop_busy)
 );
