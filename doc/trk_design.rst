@@ -483,20 +483,79 @@ and by every entry that clears a command.
 6 Registers unit
 ================
 
+6.1 Modules
+-----------
+
+ga_trk_regs is split into the modules below, each in its own file and
+connected by name in ga_trk_regs.v.
+
+==================  ===========================================================
+module              contents
+==================  ===========================================================
+ga_trk_regs_apb     address decode, access phase, wait states, pslverr, read
+                    data merge, STATUS, ID and CHAN_STATUS words
+ga_trk_regs_config  CTRL, IF_WORD, TIC, TIC_PERIOD, report enables, interrupt
+                    and error registers, DROP_COUNT, LOAD, irq
+ga_trk_regs_cmd     staging registers, CMD checks, command issue and its copy
+ga_trk_regs_coef    COEF write buffer and coefficient port
+ga_trk_regs_store   loop output port, report FIFO, measurement rows, SEQ,
+                    written vector, RAM port and its read pipeline
+==================  ===========================================================
+
+6.2 Decode and read data
+------------------------
+
+The page and word index of paddr are registered in every cycle. APB holds
+paddr and pwdata from the setup phase to the end of the access, so in every
+access phase these flops hold the decode of the address on the bus, and the
+read data, the write enables and regs_st_chan are timed from flops. Each
+module forms the read word of its own registers, which is zero unless one
+of them is selected, and ga_trk_regs_apb merges the words by OR.
+
+The checks that decide pslverr are registered one cycle ahead in the same
+way: the OP and CHANNEL fields of a CMD write, the TIC_PERIOD range and the
+COEF SPACING range from the bus in the setup phase, and the LEN, BIT_PHASE,
+code word and code fraction checks from the staging registers, which
+settle at least one cycle before any CMD write.
+
+6.3 Report and measurement RAM
+------------------------------
+
 The report and measurement RAM holds the report FIFO at rows 0 to 63 and
 the measurement rows of channel c at rows 64 + 4 c to 64 + 4 c + 3. The
 measurement rows pack words 0 and 1, 2 and 3, 4 and 5, and 6 and 7 of the
 channel's window, the lower word in bits 31:0. An APB read of a report or
-measurement word waits for the RAM port, and the loop engine's writes wait
-for an APB read in progress.
+measurement word takes the RAM port in its third access cycle and
+completes in its fourth. The loop engine's writes wait in that third
+cycle, so the FIFO and the written vector cannot change between it and
+the completion, and the half of the RAM word to return, or the STATE of an
+unwritten channel, is chosen there and kept in flops.
 
-The staging registers and the report enables are flops. The coefficient
-sets are held by the loop engine, and every COEF access goes over the
-coefficient port of 9.1. A COEF write is placed in a one-word buffer and
-completes at once, unless the buffer still holds an earlier write, in
-which case it waits until the loop engine has taken that one. A COEF read
-waits until the buffer is empty, is then sent, and completes in the cycle
-after its grant with the word.
+6.4 Commands and coefficients
+-----------------------------
+
+The staging registers and the report enables are flops. The report
+enables reset to ones and are held inverted, because the flops of the
+library reset to zero. An issued command is copied out of the staging
+registers and held until the loop engine takes it, so software can stage
+the next command meanwhile.
+
+The coefficient sets are held by the loop engine, and every COEF access
+goes over the coefficient port of 9.1. A COEF write is placed in a
+one-word buffer and completes at once, unless the buffer still holds an
+earlier write, in which case it waits until the loop engine has taken that
+one. A COEF read waits until the buffer is empty, is then sent, and
+completes in the cycle after its grant with the word. While the buffer is
+empty its request fields follow the bus, and they hold from the request
+to the grant.
+
+6.5 Load
+--------
+
+Each LOAD field keeps a run counter, the worst case and a flag for a run
+below the worst case. With the flag clear the worst case follows the run
+one cycle later. With it set the worst case holds, and the flag clears one
+cycle after the run equals the worst case, where both hold the same value.
 
 7 Example coefficient sets
 ==========================

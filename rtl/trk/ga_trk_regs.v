@@ -117,7 +117,7 @@ module ga_trk_regs #(
   wire [        31:0] regs_coef_rdata;
   wire [         6:0] regs_fifo_count;
   wire                regs_rd_blank;
-  wire [CHANNELS-1:0] regs_rpt_en;
+  wire [CHANNELS-1:0] regs_rpt_off;
   wire                regs_push;
   wire                regs_drop;
   wire                regs_out_set;
@@ -226,7 +226,7 @@ module ga_trk_regs #(
       .regs_tic_period    (regs_tic_period),
       .regs_tic_arm       (regs_tic_arm),
       .regs_if_word       (regs_if_word),
-      .regs_rpt_en        (regs_rpt_en),
+      .regs_rpt_off       (regs_rpt_off),
       .irq                (irq)
   );
 
@@ -301,7 +301,7 @@ module ga_trk_regs #(
       .clk                (clk),
       .rst_n              (rst_n),
       .regs_enable        (regs_enable),
-      .regs_rpt_en        (regs_rpt_en),
+      .regs_rpt_off       (regs_rpt_off),
       .regs_sel_seq       (regs_sel_seq),
       .regs_sel_written_lo(regs_sel_written_lo),
       .regs_sel_written_hi(regs_sel_written_hi),

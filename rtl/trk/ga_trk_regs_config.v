@@ -42,7 +42,7 @@ module ga_trk_regs_config #(
     output wire [        31:0] regs_tic_period,
     output wire                regs_tic_arm,
     output wire [        31:0] regs_if_word,
-    output wire [CHANNELS-1:0] regs_rpt_en,
+    output wire [CHANNELS-1:0] regs_rpt_off,
     output wire                irq
 );
 
@@ -76,7 +76,7 @@ module ga_trk_regs_config #(
   reg [           HI_W-1:0] regs_tic_hi_q;
   reg [  GA_TRK_WORD_W-1:0] regs_tic_period_q;
   reg                       regs_tic_arm_q;
-  reg [       CHANNELS-1:0] regs_rpt_en_q;
+  reg [       CHANNELS-1:0] regs_rpt_off_q;
   reg [   GA_TRK_IRQ_W-1:0] regs_irq_enable_q;
   reg [   GA_TRK_IRQ_W-1:0] regs_irq_status_q;
   reg [          ERR_W-1:0] regs_err_q;
@@ -106,7 +106,9 @@ module ga_trk_regs_config #(
 
   assign regs_period_bad = regs_period_bad_q;
 
-  wire [ PAD_W-1:0] regs_rpt_en_pad = {{(PAD_W - CHANNELS) {1'b0}}, regs_rpt_en_q};
+  // The report enables reset to ones, so they are kept inverted, which
+  // saves an inverter per bit on flops that only reset to zero.
+  wire [ PAD_W-1:0] regs_rpt_en_pad = {{(PAD_W - CHANNELS) {1'b0}}, ~regs_rpt_off_q};
   wire [FULL_W-1:0] regs_rpt_en_lo_wr = {regs_rpt_en_pad[FULL_W-1:DATA_W], pwdata};
   wire [FULL_W-1:0] regs_rpt_en_hi_wr = {pwdata[FULL_W-DATA_W-1:0], regs_rpt_en_pad[DATA_W-1:0]};
 
@@ -118,7 +120,7 @@ module ga_trk_regs_config #(
       regs_tic_hi_q     <= {HI_W{1'b0}};
       regs_tic_period_q <= {GA_TRK_WORD_W{1'b0}};
       regs_tic_arm_q    <= 1'b0;
-      regs_rpt_en_q     <= {CHANNELS{1'b1}};
+      regs_rpt_off_q    <= {CHANNELS{1'b0}};
       regs_irq_enable_q <= {GA_TRK_IRQ_W{1'b0}};
     end else begin
       regs_tic_arm_q <= regs_write && regs_sel_tic_hi && regs_enable_q;
@@ -128,8 +130,8 @@ module ga_trk_regs_config #(
         if (regs_sel_tic_lo) regs_tic_lo_q <= pwdata;
         if (regs_sel_tic_hi) regs_tic_hi_q <= pwdata[HI_W-1:0];
         if (regs_sel_period && !regs_period_bad_q) regs_tic_period_q <= pwdata;
-        if (regs_sel_rpt_en_lo) regs_rpt_en_q <= regs_rpt_en_lo_wr[CHANNELS-1:0];
-        if (regs_sel_rpt_en_hi) regs_rpt_en_q <= regs_rpt_en_hi_wr[CHANNELS-1:0];
+        if (regs_sel_rpt_en_lo) regs_rpt_off_q <= ~regs_rpt_en_lo_wr[CHANNELS-1:0];
+        if (regs_sel_rpt_en_hi) regs_rpt_off_q <= ~regs_rpt_en_hi_wr[CHANNELS-1:0];
         if (regs_sel_irq_enable) regs_irq_enable_q <= pwdata[GA_TRK_IRQ_W-1:0];
       end
     end
@@ -265,6 +267,6 @@ module ga_trk_regs_config #(
   assign regs_tic_period = regs_tic_period_q;
   assign regs_tic_arm = regs_tic_arm_q;
   assign regs_if_word = regs_if_word_q;
-  assign regs_rpt_en = regs_rpt_en_q;
+  assign regs_rpt_off = regs_rpt_off_q;
 
 endmodule

@@ -8,7 +8,7 @@ module ga_trk_regs_store #(
     input  wire                clk,
     input  wire                rst_n,
     input  wire                regs_enable,
-    input  wire [CHANNELS-1:0] regs_rpt_en,
+    input  wire [CHANNELS-1:0] regs_rpt_off,
     // APB reads
     input  wire                regs_sel_seq,
     input  wire                regs_sel_written_lo,
@@ -91,8 +91,8 @@ module ga_trk_regs_store #(
   wire regs_fifo_full = regs_fifo_same && regs_fifo_wrap;
   wire regs_fifo_empty = regs_fifo_same && !regs_fifo_wrap;
 
-  wire [PAD_W-1:0] regs_rpt_en_pad = {{(PAD_W - CHANNELS) {1'b0}}, regs_rpt_en};
-  wire regs_rpt_keep = regs_out_rpt && (loop_rpt_change || regs_rpt_en_pad[loop_rpt_chan]);
+  wire [PAD_W-1:0] regs_rpt_off_pad = {{(PAD_W - CHANNELS) {1'b1}}, regs_rpt_off};
+  wire regs_rpt_keep = regs_out_rpt && (loop_rpt_change || !regs_rpt_off_pad[loop_rpt_chan]);
 
   assign regs_push = regs_rpt_keep && !regs_fifo_full;
   assign regs_drop = regs_rpt_keep && regs_fifo_full;
