@@ -60,7 +60,6 @@ module ga_trk_regs_coef (
 
   // The SPACING check is registered from the setup phase, in which APB
   // already drives paddr and pwdata.
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_spacing_bad_q <= 1'b0;

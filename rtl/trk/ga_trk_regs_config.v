@@ -94,7 +94,6 @@ module ga_trk_regs_config #(
   // ---------------------------------------------------------------------------
   // The TIC_PERIOD check is registered from the setup phase, in which APB
   // already drives pwdata.
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_period_bad_q <= 1'b0;
