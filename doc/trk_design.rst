@@ -508,7 +508,7 @@ ga_trk_regs_store   loop output port, report FIFO, measurement rows, SEQ,
 The page and word index of paddr are registered in every cycle. APB holds
 paddr and pwdata from the setup phase to the end of the access, so in every
 access phase these flops hold the decode of the address on the bus, and the
-read data, the write enables and regs_st_chan are timed from flops. Each
+register selects, the read data and regs_st_chan are timed from flops. Each
 module forms the read word of its own registers, which is zero unless one
 of them is selected, and ga_trk_regs_apb merges the words by OR.
 
