@@ -7,8 +7,13 @@ rtl/trk/ga_trk_corr_lanes.v
 rtl/trk/ga_trk_corr.v
 rtl/trk/ga_trk_loop_coef.v
 rtl/trk/ga_trk_loop_cordic.v
+rtl/trk/ga_trk_loop_disc.v
 rtl/trk/ga_trk_loop_div.v
 rtl/trk/ga_trk_loop_mac.v
+rtl/trk/ga_trk_loop_path.v
+rtl/trk/ga_trk_loop_seq.v
+rtl/trk/ga_trk_loop_status.v
+rtl/trk/ga_trk_loop_ucode.v
 rtl/trk/ga_trk_loop.v
 rtl/trk/ga_trk_regs.v
 rtl/trk/ga_trk.v

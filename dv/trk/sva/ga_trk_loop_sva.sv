@@ -42,18 +42,14 @@ module ga_trk_loop_sva #(
     input logic                loop_st_ram_we,
     input logic [         7:0] loop_st_ram_addr,
     // internal
-    input logic                q_pop,
-    input logic                q_flush,
-    input logic                q_discard,
-    input logic [         2:0] head_type,
-    input logic [         5:0] head_chan,
     input logic                eng_idle,
     input logic [         5:0] eng_chan
 );
 
   localparam int BUSY_MAX = 128;
   localparam int CMD_MAX = 200;
-  localparam int QUEUE_DEPTH = 1;
+  localparam logic [7:0] CF_FIRST = 8'd192;
+  localparam logic [7:0] CF_LAST = 8'd223;
   localparam logic [2:0] Q_INT = 3'd0;
   localparam logic [2:0] Q_LATE = 3'd3;
   localparam logic [1:0] O_REPORT = 2'd0;
@@ -78,46 +74,32 @@ module ga_trk_loop_sva #(
   // ---------------------------------------------------------------------------
   // Shadow of pending entries and commands
   // ---------------------------------------------------------------------------
-  // Entries that write control rows are counted per channel from push to pop.
-  // A command is pending from the cycle after it is taken until the engine
-  // is idle again, so a refused command is never pending. An INT that leaves
-  // the queue while the engine is busy with it stays pending the same way.
-  logic        [2:0] sva_pend_cnt                                                   [CHANNELS];
-  logic        [2:0] sva_queue_cnt;
+  // The engine works on the offered entry in place, so an entry that writes
+  // control rows is pending while it is offered. A command is pending from
+  // the cycle after it is taken until the engine is idle again, so a refused
+  // command is never pending. An INT taken while the engine is busy with it
+  // stays pending the same way.
   logic              sva_cmd_pend;
   logic        [5:0] sva_cmd_chan;
   logic              sva_int_pend;
   logic        [5:0] sva_int_chan;
+  logic              sva_halted;
   int unsigned       sva_busy_run;
   int unsigned       sva_cmd_wait;
 
-  wire               sva_push = corr_q_valid && loop_q_ready && !q_discard;
-  wire               sva_push_ctl = sva_push && (corr_q_type <= Q_LATE);
-  wire               sva_pop_ctl = q_pop && (head_type <= Q_LATE);
+  wire               sva_take = corr_q_valid && loop_q_ready;
   wire               sva_cmd_take = regs_cmd_valid && loop_cmd_ready && regs_enable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < CHANNELS; c++) sva_pend_cnt[c] <= '0;
-      sva_queue_cnt <= '0;
-      sva_cmd_pend  <= 1'b0;
-      sva_cmd_chan  <= '0;
-      sva_int_pend  <= 1'b0;
-      sva_int_chan  <= '0;
-      sva_busy_run  <= 0;
-      sva_cmd_wait  <= 0;
+      sva_cmd_pend <= 1'b0;
+      sva_cmd_chan <= '0;
+      sva_int_pend <= 1'b0;
+      sva_int_chan <= '0;
+      sva_halted   <= 1'b0;
+      sva_busy_run <= 0;
+      sva_cmd_wait <= 0;
     end else begin
-      if (!regs_enable || q_flush) begin
-        for (int c = 0; c < CHANNELS; c++) sva_pend_cnt[c] <= '0;
-        sva_queue_cnt <= '0;
-      end else begin
-        for (int c = 0; c < CHANNELS; c++) begin
-          sva_pend_cnt[c] <= sva_pend_cnt[c] + 3'(sva_push_ctl && (int'(corr_q_chan) == c)) -
-              3'(sva_pop_ctl && (int'(head_chan) == c));
-        end
-        sva_queue_cnt <= sva_queue_cnt + 3'(sva_push) - 3'(q_pop);
-      end
-
       if (!regs_enable) begin
         sva_cmd_pend <= 1'b0;
       end else if (sva_cmd_take) begin
@@ -129,11 +111,17 @@ module ga_trk_loop_sva #(
 
       if (!regs_enable) begin
         sva_int_pend <= 1'b0;
-      end else if (q_pop && head_type == Q_INT && !eng_idle) begin
+      end else if (sva_take && corr_q_type == Q_INT && !eng_idle) begin
         sva_int_pend <= 1'b1;
-        sva_int_chan <= head_chan;
+        sva_int_chan <= corr_q_chan;
       end else if (eng_idle) begin
         sva_int_pend <= 1'b0;
+      end
+
+      if (!regs_enable) begin
+        sva_halted <= 1'b0;
+      end else if (buf_ovr) begin
+        sva_halted <= 1'b1;
       end
 
       sva_busy_run <= loop_busy ? sva_busy_run + 1 : 0;
@@ -141,16 +129,19 @@ module ga_trk_loop_sva #(
     end
   end
 
+  function automatic logic sva_pending(logic [5:0] chan);
+    return (int'(chan) < CHANNELS) &&
+        ((corr_q_valid && corr_q_type <= Q_LATE && corr_q_chan == chan) ||
+         (sva_cmd_pend && !eng_idle && sva_cmd_chan == chan) ||
+         (sva_int_pend && !eng_idle && sva_int_chan == chan));
+  endfunction
+
   wire [5:0] sva_corr_chan = corr_ctl_addr[7:2];
   wire [5:0] sva_wr_chan = loop_ctl_ram_addr[7:2];
-  wire sva_corr_pend = (int'(sva_corr_chan) < CHANNELS) &&
-      ((sva_pend_cnt[sva_corr_chan] != '0) ||
-       (sva_cmd_pend && !eng_idle && sva_cmd_chan == sva_corr_chan) ||
-       (sva_int_pend && !eng_idle && sva_int_chan == sva_corr_chan));
-  wire sva_wr_pend = (int'(sva_wr_chan) < CHANNELS) &&
-      ((sva_pend_cnt[sva_wr_chan] != '0) ||
-       (sva_cmd_pend && !eng_idle && sva_cmd_chan == sva_wr_chan) ||
-       (sva_int_pend && !eng_idle && sva_int_chan == sva_wr_chan));
+  wire sva_corr_pend = sva_pending(sva_corr_chan);
+  wire sva_wr_pend = sva_pending(sva_wr_chan);
+  wire sva_st_row = loop_st_ram_addr < CF_FIRST;
+  wire sva_st_coef = (loop_st_ram_addr >= CF_FIRST) && (loop_st_ram_addr <= CF_LAST);
 
   // ---------------------------------------------------------------------------
   // Interlock and control RAM port
@@ -180,31 +171,23 @@ module ga_trk_loop_sva #(
   assert property (@(posedge clk) disable iff (!sva_rst_n)
       !(loop_ctl_ram_en && loop_ctl_ram_we) || (loop_ctl_ram_addr[1:0] != 2'd3));
 
+  // The loop state RAM holds channel rows and, from row 192, the
+  // coefficient rows, and nothing else.
   a_st_ram_chan :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
-      !loop_st_ram_en || (loop_st_ram_addr[7:2] == eng_chan));
+      !(loop_st_ram_en && sva_st_row) || (loop_st_ram_addr[7:2] == eng_chan));
 
   a_st_ram_range :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
-      !loop_st_ram_en || (int'(loop_st_ram_addr[7:2]) < CHANNELS));
+      !loop_st_ram_en || sva_st_coef || (int'(loop_st_ram_addr[7:2]) < CHANNELS));
 
   a_st_write_busy :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
-      !(loop_st_ram_en && loop_st_ram_we) || !eng_idle);
+      !(loop_st_ram_en && loop_st_ram_we && sva_st_row) || !eng_idle);
 
   // ---------------------------------------------------------------------------
   // Queue
   // ---------------------------------------------------------------------------
-  a_queue_depth :
-  assert property (@(posedge clk) disable iff (!sva_rst_n) sva_queue_cnt <= QUEUE_DEPTH);
-
-  a_queue_full_ready :
-  assert property (@(posedge clk) disable iff (!sva_rst_n)
-      (sva_queue_cnt < QUEUE_DEPTH) || q_discard || !loop_q_ready);
-
-  a_queue_pop_nonempty :
-  assert property (@(posedge clk) disable iff (!sva_rst_n) !q_pop || (sva_queue_cnt != '0));
-
   a_queue_held :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
       corr_q_valid && !loop_q_ready && regs_enable |=> !regs_enable ||
@@ -312,9 +295,10 @@ module ga_trk_loop_sva #(
   assert property (@(posedge clk) disable iff (!sva_rst_n)
       !regs_enable |=> (loop_live == '0) && !loop_out_valid && !loop_busy);
 
+  // A halted bank takes and drops every entry while its engine is idle.
   a_overrun_halts :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
-      buf_ovr && regs_enable |=> !regs_enable || q_discard);
+      !(sva_halted && regs_enable && eng_idle) || loop_q_ready);
 
 endmodule
 
@@ -357,11 +341,6 @@ bind ga_trk_loop ga_trk_loop_sva #(
     .loop_st_ram_en   (loop_st_ram_en),
     .loop_st_ram_we   (loop_st_ram_we),
     .loop_st_ram_addr (loop_st_ram_addr),
-    .q_pop            (q_pop),
-    .q_flush          (q_flush),
-    .q_discard        (q_discard),
-    .head_type        (head_type),
-    .head_chan        (head_chan),
     .eng_idle         (eng_idle),
-    .eng_chan         (eng_chan_q)
+    .eng_chan         (eng_chan)
 );

@@ -1,0 +1,814 @@
+// =============================================================================
+// ga_trk_loop_seq.v : loop engine sequencer, queue, commands and outputs
+// =============================================================================
+
+module ga_trk_loop_seq #(
+    parameter integer CHANNELS = 48
+) (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         regs_enable,
+    input  wire         buf_ovr,
+    input  wire         seq_go,
+    input  wire         corr_q_valid,
+    output wire         loop_q_ready,
+    input  wire [  2:0] corr_q_type,
+    input  wire [  5:0] corr_q_chan,
+    input  wire         corr_q_cfg,
+    input  wire [ 31:0] corr_q_epoch,
+    input  wire [169:0] corr_q_data,
+    input  wire         corr_ctl_req,
+    input  wire [  7:0] corr_ctl_addr,
+    output wire         loop_ctl_gnt,
+    output wire [ 63:0] loop_ctl_rdata,
+    input  wire         regs_cmd_valid,
+    output wire         loop_cmd_ready,
+    input  wire [  1:0] regs_cmd_op,
+    input  wire [  5:0] regs_cmd_chan,
+    input  wire [ 47:0] regs_cmd_sample,
+    input  wire [ 31:0] regs_cmd_frac,
+    input  wire [  9:0] regs_cmd_g2,
+    input  wire [  2:0] regs_cmd_len,
+    input  wire [  4:0] regs_cmd_bp,
+    input  wire [  1:0] regs_cmd_pull,
+    input  wire [  1:0] regs_cmd_track,
+    output wire         loop_err_valid,
+    output wire [  1:0] loop_err_code,
+    output wire [  5:0] loop_err_chan,
+    output wire         loop_out_valid,
+    input  wire         regs_out_ready,
+    output wire [  1:0] loop_out_type,
+    output wire [  5:0] loop_out_chan,
+    output wire [  1:0] loop_out_row,
+    output wire [ 63:0] loop_out_data,
+    output wire         loop_busy,
+    output wire         loop_ctl_ram_en,
+    output wire         loop_ctl_ram_we,
+    output wire [  7:0] loop_ctl_ram_addr,
+    output wire [ 63:0] loop_ctl_ram_wdata,
+    input  wire [ 63:0] loop_ctl_ram_rdata,
+    output reg          st_we,
+    output reg  [  5:0] st_chan,
+    output reg  [  2:0] st_state,
+    output reg  [  1:0] st_reason,
+    output reg          st_outst,
+    output reg  [  5:0] sel_chan,
+    input  wire [  2:0] sel_state,
+    input  wire [  1:0] sel_reason,
+    input  wire         sel_outst,
+    output wire         eng_idle,
+    output wire [  5:0] eng_chan,
+    output wire         eng_cfg,
+    output wire [  6:0] eng_step,
+    output wire         micro_start,
+    output wire         micro_int,
+    output wire         int_take,
+    output wire         int_ready,
+    output wire         space_read,
+    output wire         nx_track,
+    output wire [  3:0] pend_sets,
+    output wire         cmd_take,
+    input  wire         path_wait,
+    input  wire         path_last,
+    input  wire         arith_done,
+    input  wire         lost,
+    input  wire         flip,
+    input  wire [ 31:0] carr_word,
+    input  wire [ 31:0] code_word,
+    input  wire [  4:0] spacing,
+    input  wire [ 15:0] int_ps,
+    input  wire [ 15:0] int_qs
+);
+
+  `include "ga_trk_defs.vh"
+
+  localparam integer TYPE_W = GA_TRK_QTYPE_W;
+  localparam integer CHAN_W = GA_TRK_CHAN_W;
+  localparam integer EPOCH_W = GA_TRK_EPOCH_W;
+  localparam integer WORD_W = GA_TRK_WORD_W;
+  localparam integer STATE_W = GA_TRK_STATE_W;
+  localparam integer REASON_W = GA_TRK_REASON_W;
+  localparam integer SET_W = GA_TRK_SET_W;
+  localparam integer ROW_W = GA_TRK_ROW_W;
+  localparam integer DW = GA_TRK_RAM_DW;
+  localparam integer AW = GA_TRK_RAM_AW;
+  localparam integer STEP_W = 7;
+
+  // Spare bits of control row 1 that park the sets of an outstanding CONFIG
+  localparam integer CR_PEND_PULL = 57;
+  localparam integer CR_PEND_TRACK = 59;
+
+  localparam [3:0] ENG_IDLE = 4'd0;
+  localparam [3:0] ENG_MICRO = 4'd1;
+  localparam [3:0] ENG_INT_SEL = 4'd2;
+  localparam [3:0] ENG_INT_SPACE = 4'd3;
+  localparam [3:0] ENG_WRITE = 4'd4;
+  localparam [3:0] ENG_REPORT = 4'd5;
+  localparam [3:0] ENG_SNAP = 4'd6;
+  localparam [3:0] ENG_SET_DONE = 4'd7;
+  localparam [3:0] ENG_OVR = 4'd8;
+
+  localparam [1:0] KIND_INT = 2'd0;
+  localparam [1:0] KIND_START = 2'd1;
+  localparam [1:0] KIND_CMD = 2'd2;
+  localparam [1:0] KIND_DONE = 2'd3;
+
+  localparam integer LAST_CHAN_I = CHANNELS - 1;
+  localparam [CHAN_W-1:0] LAST_CHAN = LAST_CHAN_I[CHAN_W-1:0];
+
+  function running;
+    input [STATE_W-1:0] state;
+    begin
+      running = (state == GA_TRK_ST_PULL_IN) || (state == GA_TRK_ST_TRACK);
+    end
+  endfunction
+
+  function stopped;
+    input [STATE_W-1:0] state;
+    begin
+      stopped = (state == GA_TRK_ST_IDLE) || (state == GA_TRK_ST_LOST);
+    end
+  endfunction
+
+  wire                bank_clear = ~regs_enable;
+
+  // ---------------------------------------------------------------------------
+  // Engine registers
+  // ---------------------------------------------------------------------------
+  reg  [         3:0] eng_state_q;
+  reg  [         1:0] eng_kind_q;
+  reg                 eng_entry_q;
+  reg                 eng_cmd_q;
+  reg  [  CHAN_W-1:0] eng_chan_q;
+  reg                 eng_cfg_q;
+  reg  [  STEP_W-1:0] eng_step_q;
+  reg  [  CHAN_W-1:0] ovr_chan_q;
+  reg                 ovr_req_q;
+  reg                 ovr_halt_q;
+  reg                 loop_busy_q;
+  reg                 ctl1_got_q;
+  reg                 ctl_cap_q;
+  reg  [ 2*SET_W-1:0] pend_sets_q;
+
+  reg  [         1:0] cmd_op_q;
+  reg  [        47:0] cmd_sample_q;
+  reg  [  WORD_W-1:0] cmd_frac_q;
+  reg  [         9:0] cmd_g2_q;
+  reg  [         2:0] cmd_len_q;
+  reg  [         4:0] cmd_bp_q;
+  reg  [   SET_W-1:0] cmd_pull_q;
+  reg  [   SET_W-1:0] cmd_track_q;
+
+  reg  [ STATE_W-1:0] nx_state_q;
+  reg  [REASON_W-1:0] nx_reason_q;
+  reg                 nx_outst_q;
+  reg                 nx_prompt_q;
+  reg  [        18:0] int_epoch_q;
+  reg                 q_pop;
+  wire                q_discard;
+
+  assign eng_idle    = (eng_state_q == ENG_IDLE);
+  assign eng_chan    = eng_chan_q;
+  assign eng_cfg     = eng_cfg_q;
+  assign eng_step    = eng_step_q;
+  assign micro_start = (eng_state_q == ENG_MICRO) && (eng_kind_q == KIND_START);
+  assign micro_int   = (eng_state_q == ENG_MICRO) && (eng_kind_q != KIND_START);
+  assign int_ready   = arith_done & ctl1_got_q;
+  assign space_read  = (eng_state_q == ENG_INT_SEL);
+  assign nx_track    = (nx_state_q == GA_TRK_ST_TRACK);
+  assign pend_sets   = pend_sets_q;
+
+  // ---------------------------------------------------------------------------
+  // Queue
+  // ---------------------------------------------------------------------------
+  // The correlator holds an entry with its fields until it is taken, so the
+  // engine works on the offered entry in place and takes it once it is done
+  // with its payload. An INT is taken at step 2 of its update, when the
+  // CORDIC and the magnitudes have their inputs and its prompts, epoch and
+  // CONFIG flag are in the engine. After an overrun the idle engine takes
+  // and drops every entry until the bank is cleared.
+  wire [TYPE_W-1:0] head_type = corr_q_type;
+  wire [CHAN_W-1:0] head_chan = corr_q_chan;
+  wire              head_valid = corr_q_valid & ~ovr_halt_q;
+
+  assign q_discard    = bank_clear | (ovr_halt_q & eng_idle);
+  assign loop_q_ready = q_pop | q_discard;
+
+  // ---------------------------------------------------------------------------
+  // Channel selection
+  // ---------------------------------------------------------------------------
+  // An INT under update holds its channel from the correlator until the
+  // report, long after it has left the queue.
+  wire int_hold = (eng_kind_q == KIND_INT) && eng_entry_q &&
+      ((eng_state_q == ENG_MICRO) || (eng_state_q == ENG_INT_SEL) ||
+       (eng_state_q == ENG_INT_SPACE) || (eng_state_q == ENG_WRITE) ||
+       (eng_state_q == ENG_REPORT));
+
+  assign cmd_take = regs_cmd_valid & eng_idle & ~ovr_req_q & ~bank_clear & seq_go;
+
+  always @(*) begin
+    if (eng_idle) begin
+      sel_chan = cmd_take ? regs_cmd_chan : head_chan;
+    end else if (eng_state_q == ENG_OVR) begin
+      sel_chan = ovr_chan_q;
+    end else begin
+      sel_chan = eng_chan_q;
+    end
+  end
+
+  wire sel_live = ~stopped(sel_state);
+  wire sel_track = (sel_state == GA_TRK_ST_TRACK);
+
+  // ---------------------------------------------------------------------------
+  // Control RAM port and interlock
+  // ---------------------------------------------------------------------------
+  // A channel is pending while the correlator offers one of its INT,
+  // START_DONE, STOP_DONE or LATE entries, while one of its INTs is under
+  // update, or while one of its commands is with the engine.
+  wire [CHAN_W-1:0] corr_chan = corr_ctl_addr[AW-1:2];
+  wire corr_chan_pending = (eng_cmd_q && (eng_chan_q == corr_chan)) ||
+      (corr_q_valid && (head_type <= GA_TRK_Q_LATE) && (head_chan == corr_chan)) ||
+      (int_hold && (eng_chan_q == corr_chan));
+
+  wire corr_win = corr_ctl_req & ~corr_chan_pending;
+
+  reg eng_ctl_req;
+  reg eng_ctl_we;
+  reg [ROW_W-1:0] eng_ctl_row;
+  reg [DW-1:0] eng_ctl_wdata;
+  wire eng_ctl_ack = eng_ctl_req & ~corr_win;
+
+  assign loop_ctl_gnt       = corr_win;
+  assign loop_ctl_rdata     = loop_ctl_ram_rdata;
+  assign loop_ctl_ram_en    = corr_win | eng_ctl_req;
+  assign loop_ctl_ram_we    = ~corr_win & eng_ctl_we;
+  assign loop_ctl_ram_addr  = corr_win ? corr_ctl_addr : {eng_chan_q, eng_ctl_row};
+  assign loop_ctl_ram_wdata = eng_ctl_wdata;
+
+  // ---------------------------------------------------------------------------
+  // Control row writes
+  // ---------------------------------------------------------------------------
+  reg [ROW_W-1:0] ctl_row_q;
+  reg [ROW_W-1:0] ctl_last_q;
+  reg ctl_done_q;
+
+  wire cmd_config = (cmd_op_q == GA_TRK_OP_CONFIG);
+  reg [DW-1:0] ctl1_new;
+
+  always @(*) begin
+    ctl1_new = loop_ctl_ram_rdata;
+    case (eng_kind_q)
+      KIND_START: begin
+        ctl1_new = {DW{1'b0}};
+        ctl1_new[GA_TRK_CR_FRAC+:WORD_W] = cmd_frac_q;
+        ctl1_new[GA_TRK_CR_G2+:10] = cmd_g2_q;
+        ctl1_new[GA_TRK_CR_LEN+:3] = cmd_len_q;
+        ctl1_new[GA_TRK_CR_BP+:5] = cmd_bp_q;
+        ctl1_new[GA_TRK_CR_SPACING+:5] = spacing;
+        ctl1_new[GA_TRK_CR_OP+:2] = GA_TRK_OP_START;
+      end
+      KIND_CMD: begin
+        ctl1_new[GA_TRK_CR_OP+:2] = cmd_op_q;
+        if (cmd_config) begin
+          ctl1_new[GA_TRK_CR_LEN+:3] = cmd_len_q;
+          ctl1_new[GA_TRK_CR_BP+:5] = cmd_bp_q;
+          ctl1_new[CR_PEND_PULL+:SET_W] = cmd_pull_q;
+          ctl1_new[CR_PEND_TRACK+:SET_W] = cmd_track_q;
+        end
+      end
+      KIND_DONE: begin
+        ctl1_new[GA_TRK_CR_OP+:2] = GA_TRK_OP_NONE;
+      end
+      default: begin
+        ctl1_new[GA_TRK_CR_SPACING+:5] = spacing;
+        if (eng_cfg_q) begin
+          ctl1_new[GA_TRK_CR_OP+:2] = GA_TRK_OP_NONE;
+        end
+      end
+    endcase
+  end
+
+  // Row 1 is merged straight from the RAM output in the cycle after its read.
+  // A write that loses the port to the correlator reads the row again.
+  wire ctl_merge = (ctl_row_q == 2'd1) && (eng_kind_q != KIND_START);
+
+  always @(*) begin
+    eng_ctl_req   = 1'b0;
+    eng_ctl_we    = 1'b0;
+    eng_ctl_row   = ctl_row_q;
+    eng_ctl_wdata = {DW{1'b0}};
+    if (micro_int && !ctl1_got_q && !ctl_cap_q) begin
+      eng_ctl_req = 1'b1;
+      eng_ctl_row = 2'd1;
+    end else if ((eng_state_q == ENG_WRITE) && !ctl_done_q) begin
+      eng_ctl_req = 1'b1;
+      eng_ctl_we  = ~ctl_merge | ctl_cap_q;
+      case (ctl_row_q)
+        2'd0: eng_ctl_wdata = {code_word, carr_word};
+        2'd1: eng_ctl_wdata = ctl1_new;
+        default: begin
+          eng_ctl_wdata = (eng_kind_q == KIND_DONE || eng_kind_q == KIND_INT) ? {DW{1'b0}} :
+              {16'd0, cmd_sample_q};
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ctl_cap_q && micro_int) begin
+      pend_sets_q <= loop_ctl_ram_rdata[CR_PEND_PULL+:2*SET_W];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output
+  // ---------------------------------------------------------------------------
+  // The output is driven from the engine's own registers and the offered
+  // entry, which hold until the registers unit takes it.
+  reg out_valid;
+  reg [1:0] out_type;
+  reg [CHAN_W-1:0] out_chan;
+  reg [ROW_W-1:0] out_row;
+  reg [DW-1:0] out_data;
+
+  assign loop_out_valid = out_valid;
+  assign loop_out_type  = out_type;
+  assign loop_out_chan  = out_chan;
+  assign loop_out_row   = out_row;
+  assign loop_out_data  = out_data;
+
+  wire [DW-1:0] report_word = {
+    eng_chan_q,
+    nx_reason_q,
+    nx_state_q,
+    nx_prompt_q,
+    nx_state_q != sel_state,
+    nx_prompt_q ? int_epoch_q : {GA_TRK_RPT_EPOCH_W{1'b0}},
+    nx_prompt_q ? int_qs : 16'd0,
+    nx_prompt_q ? int_ps : 16'd0
+  };
+
+  wire [DW-1:0] overrun_word = {
+    ovr_chan_q, GA_TRK_RS_OVERRUN, GA_TRK_ST_LOST, 1'b0, 1'b1, {GA_TRK_RPT_EPOCH_W{1'b0}}, 32'd0
+  };
+
+  // Snapshot rows, words 0 to 7 of the measurement window in pairs
+  reg [DW-1:0] snap_row;
+
+  always @(*) begin
+    case (eng_step_q[ROW_W-1:0])
+      2'd0: begin
+        snap_row = {13'd0, sel_state, 6'd0, corr_q_data[GA_TRK_QD_CHIP+:10], corr_q_epoch};
+      end
+      2'd1: snap_row = {corr_q_data[GA_TRK_QD_CODE+:WORD_W], corr_q_data[GA_TRK_QD_FRAC+:WORD_W]};
+      2'd2:
+      snap_row = {corr_q_data[GA_TRK_QD_CYCLES+:WORD_W], corr_q_data[GA_TRK_QD_PHASE+:WORD_W]};
+      default: snap_row = {32'd0, corr_q_data[GA_TRK_QD_CARR+:WORD_W]};
+    endcase
+  end
+
+  always @(*) begin
+    out_valid = 1'b0;
+    out_type  = GA_TRK_O_REPORT;
+    out_chan  = eng_chan_q;
+    out_row   = {ROW_W{1'b0}};
+    out_data  = report_word;
+    case (eng_state_q)
+      ENG_REPORT: out_valid = 1'b1;
+      ENG_SNAP: begin
+        out_valid = 1'b1;
+        out_type  = GA_TRK_O_MEAS;
+        out_row   = eng_step_q[ROW_W-1:0];
+        out_data  = snap_row;
+      end
+      ENG_SET_DONE: begin
+        out_valid = 1'b1;
+        out_type  = GA_TRK_O_SET_DONE;
+        out_chan  = {CHAN_W{1'b0}};
+        out_data  = {DW{1'b0}};
+      end
+      ENG_OVR: begin
+        out_valid = sel_live;
+        out_chan  = ovr_chan_q;
+        out_data  = overrun_word;
+      end
+      default: ;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Command check
+  // ---------------------------------------------------------------------------
+  wire cmd_ch_stopped = stopped(sel_state);
+  wire cmd_ch_running = running(sel_state);
+  wire cmd_ch_lost = (sel_state == GA_TRK_ST_LOST);
+
+  assign loop_cmd_ready = (eng_idle & ~ovr_req_q & seq_go) | bank_clear;
+
+  reg err_valid_q;
+  reg [1:0] err_code_q;
+  reg [CHAN_W-1:0] err_chan_q;
+  reg err_set;
+  reg [1:0] err_code;
+  reg [CHAN_W-1:0] err_chan;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+      err_code_q  <= 2'd0;
+      err_chan_q  <= {CHAN_W{1'b0}};
+    end else begin
+      err_valid_q <= err_set & ~bank_clear;
+      if (err_set) begin
+        err_code_q <= err_code;
+        err_chan_q <= err_chan;
+      end
+    end
+  end
+
+  assign loop_err_valid = err_valid_q;
+  assign loop_err_code  = err_code_q;
+  assign loop_err_chan  = err_chan_q;
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+  reg [3:0] eng_next;
+  reg [1:0] kind_next;
+  reg entry_next;
+  reg cmd_next;
+  reg [CHAN_W-1:0] chan_next;
+  reg [STATE_W-1:0] nx_state;
+  reg [REASON_W-1:0] nx_reason;
+  reg nx_outst;
+  reg nx_prompt;
+  reg nx_load;
+  reg [ROW_W-1:0] ctl_first;
+  reg [ROW_W-1:0] ctl_last;
+  reg ctl_skip;
+  reg write_go;
+
+  wire ctl_last_ack = eng_ctl_ack && eng_ctl_we && (ctl_row_q == ctl_last_q);
+  wire write_end = ctl_done_q || ctl_last_ack;
+  wire [STATE_W-1:0] lock_state = lost ? GA_TRK_ST_LOST :
+      (flip ? (sel_track ? GA_TRK_ST_PULL_IN : GA_TRK_ST_TRACK) : sel_state);
+
+  // An idle engine drops an INT of a channel that is no longer running and
+  // an unknown entry, without regard to corr_q_valid.
+  wire idle_drop = eng_idle && !ovr_req_q && !cmd_take && seq_go &&
+      (((head_type == GA_TRK_Q_INT) && !running(
+      sel_state
+  )) || (head_type > GA_TRK_Q_SET_DONE));
+
+  always @(*) begin
+    eng_next   = eng_state_q;
+    kind_next  = eng_kind_q;
+    entry_next = eng_entry_q;
+    cmd_next   = eng_cmd_q;
+    chan_next  = eng_chan_q;
+    nx_state   = nx_state_q;
+    nx_reason  = nx_reason_q;
+    nx_outst   = nx_outst_q;
+    nx_prompt  = nx_prompt_q;
+    nx_load    = 1'b0;
+    ctl_first  = 2'd0;
+    ctl_last   = 2'd0;
+    ctl_skip   = 1'b0;
+    write_go   = 1'b0;
+    q_pop      = 1'b0;
+    st_we      = 1'b0;
+    st_chan    = eng_chan_q;
+    st_state   = nx_state_q;
+    st_reason  = nx_reason_q;
+    st_outst   = nx_outst_q;
+    err_set    = 1'b0;
+    err_code   = GA_TRK_ERR_STATE;
+    err_chan   = regs_cmd_chan;
+
+    case (eng_state_q)
+      ENG_IDLE: begin
+        q_pop = idle_drop;
+        if (ovr_req_q) begin
+          eng_next = ENG_OVR;
+        end else if (cmd_take) begin
+          chan_next = regs_cmd_chan;
+          st_chan   = regs_cmd_chan;
+          if (sel_outst) begin
+            err_set  = 1'b1;
+            err_code = GA_TRK_ERR_OUTSTANDING;
+          end else if (regs_cmd_op == GA_TRK_OP_START && !cmd_ch_stopped) begin
+            err_set = 1'b1;
+          end else if (regs_cmd_op == GA_TRK_OP_STOP && cmd_ch_stopped) begin
+            st_we     = 1'b1;
+            st_state  = GA_TRK_ST_IDLE;
+            st_reason = GA_TRK_RS_NONE;
+            st_outst  = 1'b0;
+            if (cmd_ch_lost) begin
+              st_we      = 1'b0;
+              nx_load    = 1'b1;
+              nx_state   = GA_TRK_ST_IDLE;
+              nx_reason  = GA_TRK_RS_NONE;
+              nx_outst   = 1'b0;
+              nx_prompt  = 1'b0;
+              entry_next = 1'b0;
+              cmd_next   = 1'b1;
+              eng_next   = ENG_REPORT;
+            end
+          end else if (regs_cmd_op == GA_TRK_OP_CONFIG && !cmd_ch_running) begin
+            err_set = 1'b1;
+          end else if (regs_cmd_op == GA_TRK_OP_START) begin
+            st_we      = 1'b1;
+            st_state   = GA_TRK_ST_WAIT;
+            st_reason  = GA_TRK_RS_NONE;
+            st_outst   = 1'b1;
+            kind_next  = KIND_START;
+            entry_next = 1'b0;
+            cmd_next   = 1'b1;
+            eng_next   = ENG_MICRO;
+          end else if (regs_cmd_op != GA_TRK_OP_NONE) begin
+            st_we      = 1'b1;
+            st_state   = sel_state;
+            st_reason  = sel_reason;
+            st_outst   = 1'b1;
+            kind_next  = KIND_CMD;
+            entry_next = 1'b0;
+            cmd_next   = 1'b1;
+            write_go   = 1'b1;
+            ctl_first  = 2'd1;
+            ctl_last   = 2'd2;
+            eng_next   = ENG_WRITE;
+          end
+        end else if (head_valid && seq_go && !idle_drop) begin
+          chan_next  = head_chan;
+          entry_next = 1'b1;
+          cmd_next   = 1'b0;
+          nx_load    = 1'b1;
+          nx_state   = sel_state;
+          nx_reason  = sel_reason;
+          nx_outst   = 1'b0;
+          nx_prompt  = 1'b0;
+          case (head_type)
+            GA_TRK_Q_START_DONE: begin
+              kind_next = KIND_DONE;
+              nx_state  = GA_TRK_ST_PULL_IN;
+              nx_reason = GA_TRK_RS_NONE;
+              write_go  = 1'b1;
+              ctl_first = 2'd1;
+              ctl_last  = 2'd2;
+              eng_next  = ENG_WRITE;
+            end
+            GA_TRK_Q_STOP_DONE: begin
+              kind_next = KIND_DONE;
+              nx_state  = GA_TRK_ST_IDLE;
+              nx_reason = GA_TRK_RS_NONE;
+              write_go  = 1'b1;
+              ctl_first = 2'd1;
+              ctl_last  = 2'd2;
+              eng_next  = ENG_WRITE;
+            end
+            GA_TRK_Q_LATE: begin
+              kind_next = KIND_DONE;
+              err_set   = 1'b1;
+              err_code  = GA_TRK_ERR_LATE;
+              err_chan  = head_chan;
+              if (running(sel_state)) begin
+                nx_state  = GA_TRK_ST_LOST;
+                nx_reason = GA_TRK_RS_LATE;
+              end else if (sel_state == GA_TRK_ST_WAIT) begin
+                nx_state  = GA_TRK_ST_IDLE;
+                nx_reason = GA_TRK_RS_LATE;
+              end
+              write_go  = 1'b1;
+              ctl_first = 2'd1;
+              ctl_last  = 2'd2;
+              eng_next  = ENG_WRITE;
+            end
+            GA_TRK_Q_SNAP: begin
+              eng_next = ENG_SNAP;
+            end
+            GA_TRK_Q_SET_DONE: begin
+              eng_next = ENG_SET_DONE;
+            end
+            default: begin
+              kind_next = KIND_INT;
+              nx_prompt = 1'b1;
+              eng_next  = ENG_MICRO;
+            end
+          endcase
+        end
+      end
+
+      ENG_MICRO: begin
+        q_pop = micro_int && (eng_step_q == 7'd2);
+        if (path_last && micro_start) begin
+          write_go  = 1'b1;
+          ctl_first = 2'd0;
+          ctl_last  = 2'd2;
+          eng_next  = ENG_WRITE;
+        end else if (path_last) begin
+          nx_load  = 1'b1;
+          nx_state = lock_state;
+          if (lost) begin
+            nx_reason = GA_TRK_RS_WEAK;
+            nx_outst  = 1'b0;
+          end else begin
+            nx_outst = eng_cfg_q ? 1'b0 : sel_outst;
+          end
+          eng_next = ENG_INT_SEL;
+        end
+      end
+
+      ENG_INT_SEL: begin
+        eng_next = ENG_INT_SPACE;
+      end
+
+      ENG_INT_SPACE: begin
+        write_go  = 1'b1;
+        ctl_first = 2'd0;
+        ctl_last  = eng_cfg_q ? 2'd2 : 2'd1;
+        ctl_skip  = (nx_state_q == GA_TRK_ST_LOST);
+        eng_next  = ENG_WRITE;
+      end
+
+      ENG_WRITE: begin
+        if (write_end) begin
+          if (eng_kind_q == KIND_START || eng_kind_q == KIND_CMD) begin
+            cmd_next = 1'b0;
+            eng_next = ENG_IDLE;
+          end else begin
+            eng_next = ENG_REPORT;
+          end
+        end
+      end
+
+      ENG_REPORT: begin
+        if (regs_out_ready) begin
+          st_we    = 1'b1;
+          q_pop    = eng_entry_q && (eng_kind_q == KIND_DONE);
+          cmd_next = 1'b0;
+          eng_next = ENG_IDLE;
+        end
+      end
+
+      ENG_SNAP: begin
+        if (regs_out_ready) begin
+          if (eng_step_q[ROW_W-1:0] == 2'd3) begin
+            q_pop    = 1'b1;
+            eng_next = ENG_IDLE;
+          end
+        end
+      end
+
+      ENG_SET_DONE: begin
+        if (regs_out_ready) begin
+          q_pop    = 1'b1;
+          eng_next = ENG_IDLE;
+        end
+      end
+
+      ENG_OVR: begin
+        st_chan   = ovr_chan_q;
+        st_state  = GA_TRK_ST_LOST;
+        st_reason = GA_TRK_RS_OVERRUN;
+        st_outst  = 1'b0;
+        if (!sel_live || regs_out_ready) begin
+          st_we = sel_live;
+          if (ovr_chan_q == LAST_CHAN) begin
+            eng_next = ENG_IDLE;
+          end
+        end
+      end
+
+      default: begin
+        eng_next = ENG_IDLE;
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequencer registers
+  // ---------------------------------------------------------------------------
+  wire step_hold = path_wait || (eng_state_q == ENG_SNAP && !regs_out_ready);
+
+  assign int_take = eng_idle && (eng_next == ENG_MICRO) && (kind_next == KIND_INT);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_state_q <= ENG_IDLE;
+      eng_kind_q  <= KIND_INT;
+      eng_entry_q <= 1'b0;
+      eng_cmd_q   <= 1'b0;
+      eng_chan_q  <= {CHAN_W{1'b0}};
+      eng_cfg_q   <= 1'b0;
+      eng_step_q  <= {STEP_W{1'b0}};
+      ovr_chan_q  <= {CHAN_W{1'b0}};
+      ovr_req_q   <= 1'b0;
+      ovr_halt_q  <= 1'b0;
+      loop_busy_q <= 1'b0;
+      nx_state_q  <= GA_TRK_ST_IDLE;
+      nx_reason_q <= GA_TRK_RS_NONE;
+      nx_outst_q  <= 1'b0;
+      nx_prompt_q <= 1'b0;
+      ctl_row_q   <= {ROW_W{1'b0}};
+      ctl_last_q  <= {ROW_W{1'b0}};
+      ctl_done_q  <= 1'b1;
+      ctl_cap_q   <= 1'b0;
+      ctl1_got_q  <= 1'b0;
+    end else if (bank_clear) begin
+      eng_state_q <= ENG_IDLE;
+      eng_entry_q <= 1'b0;
+      eng_cmd_q   <= 1'b0;
+      eng_step_q  <= {STEP_W{1'b0}};
+      ovr_req_q   <= 1'b0;
+      ovr_halt_q  <= 1'b0;
+      loop_busy_q <= 1'b0;
+      ctl_done_q  <= 1'b1;
+      ctl_cap_q   <= 1'b0;
+      ctl1_got_q  <= 1'b0;
+    end else begin
+      eng_state_q <= eng_next;
+      eng_kind_q  <= kind_next;
+      eng_entry_q <= entry_next;
+      eng_cmd_q   <= cmd_next;
+      eng_chan_q  <= chan_next;
+
+      if (nx_load) begin
+        nx_state_q  <= nx_state;
+        nx_reason_q <= nx_reason;
+        nx_outst_q  <= nx_outst;
+        nx_prompt_q <= nx_prompt;
+      end
+
+      // Overrun request and halt
+      if (buf_ovr) begin
+        ovr_req_q  <= 1'b1;
+        ovr_halt_q <= 1'b1;
+      end else if (eng_idle && ovr_req_q) begin
+        ovr_req_q <= 1'b0;
+      end
+
+      // Step counter, cleared on every state change
+      if (eng_next != eng_state_q) begin
+        eng_step_q <= {STEP_W{1'b0}};
+      end else if (!(&eng_step_q) && !step_hold) begin
+        eng_step_q <= eng_step_q + 1'b1;
+      end
+
+      if (eng_idle && ovr_req_q) begin
+        ovr_chan_q <= {CHAN_W{1'b0}};
+      end else if (eng_state_q == ENG_OVR && (!sel_live || regs_out_ready)) begin
+        ovr_chan_q <= ovr_chan_q + 1'b1;
+      end
+
+      // Start of an update or a START
+      if (int_take) begin
+        loop_busy_q <= 1'b1;
+        eng_cfg_q   <= corr_q_cfg;
+        ctl1_got_q  <= 1'b0;
+      end else if (eng_idle && eng_next == ENG_MICRO) begin
+        eng_cfg_q <= 1'b0;
+      end
+
+      ctl_cap_q <= eng_ctl_ack && !eng_ctl_we;
+      if (ctl_cap_q) ctl1_got_q <= 1'b1;
+
+      // Control row writes
+      if (write_go) begin
+        ctl_row_q  <= ctl_first;
+        ctl_last_q <= ctl_last;
+        ctl_done_q <= ctl_skip;
+      end else if (eng_ctl_ack && eng_ctl_we) begin
+        ctl_row_q <= ctl_row_q + 1'b1;
+        if (ctl_row_q == ctl_last_q) ctl_done_q <= 1'b1;
+      end
+
+      if (eng_state_q == ENG_WRITE && write_end && eng_kind_q == KIND_INT) begin
+        loop_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // Epoch of the INT under update
+  always @(posedge clk) begin
+    if (int_take) int_epoch_q <= corr_q_epoch[GA_TRK_RPT_EPOCH_W-1:0];
+  end
+
+  // Command fields
+  always @(posedge clk) begin
+    if (cmd_take) begin
+      cmd_op_q     <= regs_cmd_op;
+      cmd_sample_q <= regs_cmd_sample;
+      cmd_frac_q   <= regs_cmd_frac;
+      cmd_g2_q     <= regs_cmd_g2;
+      cmd_len_q    <= regs_cmd_len;
+      cmd_bp_q     <= regs_cmd_bp;
+      cmd_pull_q   <= regs_cmd_pull;
+      cmd_track_q  <= regs_cmd_track;
+    end
+  end
+
+  assign loop_busy = loop_busy_q;
+
+  wire seq_unused = ^corr_q_epoch[EPOCH_W-1:GA_TRK_RPT_EPOCH_W];
+
+endmodule
