@@ -7,6 +7,7 @@ rtl/trk/ga_trk_corr_lanes.v
 rtl/trk/ga_trk_corr.v
 rtl/trk/ga_trk_loop_coef.v
 rtl/trk/ga_trk_loop_cordic.v
+rtl/trk/ga_trk_loop_ctl.v
 rtl/trk/ga_trk_loop_disc.v
 rtl/trk/ga_trk_loop_div.v
 rtl/trk/ga_trk_loop_mac.v

@@ -17,21 +17,10 @@ module ga_trk_loop_seq #(
     input  wire         corr_q_cfg,
     input  wire [ 31:0] corr_q_epoch,
     input  wire [169:0] corr_q_data,
-    input  wire         corr_ctl_req,
-    input  wire [  7:0] corr_ctl_addr,
-    output wire         loop_ctl_gnt,
-    output wire [ 63:0] loop_ctl_rdata,
     input  wire         regs_cmd_valid,
     output wire         loop_cmd_ready,
     input  wire [  1:0] regs_cmd_op,
     input  wire [  5:0] regs_cmd_chan,
-    input  wire [ 47:0] regs_cmd_sample,
-    input  wire [ 31:0] regs_cmd_frac,
-    input  wire [  9:0] regs_cmd_g2,
-    input  wire [  2:0] regs_cmd_len,
-    input  wire [  4:0] regs_cmd_bp,
-    input  wire [  1:0] regs_cmd_pull,
-    input  wire [  1:0] regs_cmd_track,
     output wire         loop_err_valid,
     output wire [  1:0] loop_err_code,
     output wire [  5:0] loop_err_chan,
@@ -42,11 +31,6 @@ module ga_trk_loop_seq #(
     output wire [  1:0] loop_out_row,
     output wire [ 63:0] loop_out_data,
     output wire         loop_busy,
-    output wire         loop_ctl_ram_en,
-    output wire         loop_ctl_ram_we,
-    output wire [  7:0] loop_ctl_ram_addr,
-    output wire [ 63:0] loop_ctl_ram_wdata,
-    input  wire [ 63:0] loop_ctl_ram_rdata,
     output reg          st_we,
     output reg  [  5:0] st_chan,
     output reg  [  2:0] st_state,
@@ -66,16 +50,22 @@ module ga_trk_loop_seq #(
     output wire         int_ready,
     output wire         space_read,
     output wire         nx_track,
-    output wire [  3:0] pend_sets,
     output wire         cmd_take,
+    output wire [  1:0] eng_kind,
+    output wire         eng_cmd,
+    output wire         int_hold,
+    output reg          write_go,
+    output wire         write_run,
+    output reg  [  1:0] ctl_first,
+    output reg  [  1:0] ctl_last,
+    output reg          ctl_skip,
+    input  wire         write_end,
+    input  wire         ctl1_got,
     input  wire         path_wait,
     input  wire         path_last,
     input  wire         arith_done,
     input  wire         lost,
     input  wire         flip,
-    input  wire [ 31:0] carr_word,
-    input  wire [ 31:0] code_word,
-    input  wire [  4:0] spacing,
     input  wire [ 15:0] int_ps,
     input  wire [ 15:0] int_qs
 );
@@ -88,15 +78,9 @@ module ga_trk_loop_seq #(
   localparam integer WORD_W = GA_TRK_WORD_W;
   localparam integer STATE_W = GA_TRK_STATE_W;
   localparam integer REASON_W = GA_TRK_REASON_W;
-  localparam integer SET_W = GA_TRK_SET_W;
   localparam integer ROW_W = GA_TRK_ROW_W;
   localparam integer DW = GA_TRK_RAM_DW;
-  localparam integer AW = GA_TRK_RAM_AW;
   localparam integer STEP_W = 7;
-
-  // Spare bits of control row 1 that park the sets of an outstanding CONFIG
-  localparam integer CR_PEND_PULL = 57;
-  localparam integer CR_PEND_TRACK = 59;
 
   localparam [3:0] ENG_IDLE = 4'd0;
   localparam [3:0] ENG_MICRO = 4'd1;
@@ -146,18 +130,6 @@ module ga_trk_loop_seq #(
   reg                 ovr_req_q;
   reg                 ovr_halt_q;
   reg                 loop_busy_q;
-  reg                 ctl1_got_q;
-  reg                 ctl_cap_q;
-  reg  [ 2*SET_W-1:0] pend_sets_q;
-
-  reg  [         1:0] cmd_op_q;
-  reg  [        47:0] cmd_sample_q;
-  reg  [  WORD_W-1:0] cmd_frac_q;
-  reg  [         9:0] cmd_g2_q;
-  reg  [         2:0] cmd_len_q;
-  reg  [         4:0] cmd_bp_q;
-  reg  [   SET_W-1:0] cmd_pull_q;
-  reg  [   SET_W-1:0] cmd_track_q;
 
   reg  [ STATE_W-1:0] nx_state_q;
   reg  [REASON_W-1:0] nx_reason_q;
@@ -173,10 +145,12 @@ module ga_trk_loop_seq #(
   assign eng_step    = eng_step_q;
   assign micro_start = (eng_state_q == ENG_MICRO) && (eng_kind_q == KIND_START);
   assign micro_int   = (eng_state_q == ENG_MICRO) && (eng_kind_q != KIND_START);
-  assign int_ready   = arith_done & ctl1_got_q;
+  assign int_ready   = arith_done & ctl1_got;
   assign space_read  = (eng_state_q == ENG_INT_SEL);
   assign nx_track    = (nx_state_q == GA_TRK_ST_TRACK);
-  assign pend_sets   = pend_sets_q;
+  assign eng_kind    = eng_kind_q;
+  assign eng_cmd     = eng_cmd_q;
+  assign write_run   = (eng_state_q == ENG_WRITE);
 
   // ---------------------------------------------------------------------------
   // Queue
@@ -191,7 +165,7 @@ module ga_trk_loop_seq #(
   wire [CHAN_W-1:0] head_chan = corr_q_chan;
   wire              head_valid = corr_q_valid & ~ovr_halt_q;
 
-  assign q_discard    = bank_clear | (ovr_halt_q & eng_idle);
+  assign q_discard = bank_clear | (ovr_halt_q & eng_idle);
   assign loop_q_ready = q_pop | q_discard;
 
   // ---------------------------------------------------------------------------
@@ -199,7 +173,7 @@ module ga_trk_loop_seq #(
   // ---------------------------------------------------------------------------
   // An INT under update holds its channel from the correlator until the
   // report, long after it has left the queue.
-  wire int_hold = (eng_kind_q == KIND_INT) && eng_entry_q &&
+  assign int_hold = (eng_kind_q == KIND_INT) && eng_entry_q &&
       ((eng_state_q == ENG_MICRO) || (eng_state_q == ENG_INT_SEL) ||
        (eng_state_q == ENG_INT_SPACE) || (eng_state_q == ENG_WRITE) ||
        (eng_state_q == ENG_REPORT));
@@ -218,107 +192,6 @@ module ga_trk_loop_seq #(
 
   wire sel_live = ~stopped(sel_state);
   wire sel_track = (sel_state == GA_TRK_ST_TRACK);
-
-  // ---------------------------------------------------------------------------
-  // Control RAM port and interlock
-  // ---------------------------------------------------------------------------
-  // A channel is pending while the correlator offers one of its INT,
-  // START_DONE, STOP_DONE or LATE entries, while one of its INTs is under
-  // update, or while one of its commands is with the engine.
-  wire [CHAN_W-1:0] corr_chan = corr_ctl_addr[AW-1:2];
-  wire corr_chan_pending = (eng_cmd_q && (eng_chan_q == corr_chan)) ||
-      (corr_q_valid && (head_type <= GA_TRK_Q_LATE) && (head_chan == corr_chan)) ||
-      (int_hold && (eng_chan_q == corr_chan));
-
-  wire corr_win = corr_ctl_req & ~corr_chan_pending;
-
-  reg eng_ctl_req;
-  reg eng_ctl_we;
-  reg [ROW_W-1:0] eng_ctl_row;
-  reg [DW-1:0] eng_ctl_wdata;
-  wire eng_ctl_ack = eng_ctl_req & ~corr_win;
-
-  assign loop_ctl_gnt       = corr_win;
-  assign loop_ctl_rdata     = loop_ctl_ram_rdata;
-  assign loop_ctl_ram_en    = corr_win | eng_ctl_req;
-  assign loop_ctl_ram_we    = ~corr_win & eng_ctl_we;
-  assign loop_ctl_ram_addr  = corr_win ? corr_ctl_addr : {eng_chan_q, eng_ctl_row};
-  assign loop_ctl_ram_wdata = eng_ctl_wdata;
-
-  // ---------------------------------------------------------------------------
-  // Control row writes
-  // ---------------------------------------------------------------------------
-  reg [ROW_W-1:0] ctl_row_q;
-  reg [ROW_W-1:0] ctl_last_q;
-  reg ctl_done_q;
-
-  wire cmd_config = (cmd_op_q == GA_TRK_OP_CONFIG);
-  reg [DW-1:0] ctl1_new;
-
-  always @(*) begin
-    ctl1_new = loop_ctl_ram_rdata;
-    case (eng_kind_q)
-      KIND_START: begin
-        ctl1_new = {DW{1'b0}};
-        ctl1_new[GA_TRK_CR_FRAC+:WORD_W] = cmd_frac_q;
-        ctl1_new[GA_TRK_CR_G2+:10] = cmd_g2_q;
-        ctl1_new[GA_TRK_CR_LEN+:3] = cmd_len_q;
-        ctl1_new[GA_TRK_CR_BP+:5] = cmd_bp_q;
-        ctl1_new[GA_TRK_CR_SPACING+:5] = spacing;
-        ctl1_new[GA_TRK_CR_OP+:2] = GA_TRK_OP_START;
-      end
-      KIND_CMD: begin
-        ctl1_new[GA_TRK_CR_OP+:2] = cmd_op_q;
-        if (cmd_config) begin
-          ctl1_new[GA_TRK_CR_LEN+:3] = cmd_len_q;
-          ctl1_new[GA_TRK_CR_BP+:5] = cmd_bp_q;
-          ctl1_new[CR_PEND_PULL+:SET_W] = cmd_pull_q;
-          ctl1_new[CR_PEND_TRACK+:SET_W] = cmd_track_q;
-        end
-      end
-      KIND_DONE: begin
-        ctl1_new[GA_TRK_CR_OP+:2] = GA_TRK_OP_NONE;
-      end
-      default: begin
-        ctl1_new[GA_TRK_CR_SPACING+:5] = spacing;
-        if (eng_cfg_q) begin
-          ctl1_new[GA_TRK_CR_OP+:2] = GA_TRK_OP_NONE;
-        end
-      end
-    endcase
-  end
-
-  // Row 1 is merged straight from the RAM output in the cycle after its read.
-  // A write that loses the port to the correlator reads the row again.
-  wire ctl_merge = (ctl_row_q == 2'd1) && (eng_kind_q != KIND_START);
-
-  always @(*) begin
-    eng_ctl_req   = 1'b0;
-    eng_ctl_we    = 1'b0;
-    eng_ctl_row   = ctl_row_q;
-    eng_ctl_wdata = {DW{1'b0}};
-    if (micro_int && !ctl1_got_q && !ctl_cap_q) begin
-      eng_ctl_req = 1'b1;
-      eng_ctl_row = 2'd1;
-    end else if ((eng_state_q == ENG_WRITE) && !ctl_done_q) begin
-      eng_ctl_req = 1'b1;
-      eng_ctl_we  = ~ctl_merge | ctl_cap_q;
-      case (ctl_row_q)
-        2'd0: eng_ctl_wdata = {code_word, carr_word};
-        2'd1: eng_ctl_wdata = ctl1_new;
-        default: begin
-          eng_ctl_wdata = (eng_kind_q == KIND_DONE || eng_kind_q == KIND_INT) ? {DW{1'b0}} :
-              {16'd0, cmd_sample_q};
-        end
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ctl_cap_q && micro_int) begin
-      pend_sets_q <= loop_ctl_ram_rdata[CR_PEND_PULL+:2*SET_W];
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Output
@@ -443,13 +316,7 @@ module ga_trk_loop_seq #(
   reg nx_outst;
   reg nx_prompt;
   reg nx_load;
-  reg [ROW_W-1:0] ctl_first;
-  reg [ROW_W-1:0] ctl_last;
-  reg ctl_skip;
-  reg write_go;
 
-  wire ctl_last_ack = eng_ctl_ack && eng_ctl_we && (ctl_row_q == ctl_last_q);
-  wire write_end = ctl_done_q || ctl_last_ack;
   wire [STATE_W-1:0] lock_state = lost ? GA_TRK_ST_LOST :
       (flip ? (sel_track ? GA_TRK_ST_PULL_IN : GA_TRK_ST_TRACK) : sel_state);
 
@@ -709,11 +576,6 @@ module ga_trk_loop_seq #(
       nx_reason_q <= GA_TRK_RS_NONE;
       nx_outst_q  <= 1'b0;
       nx_prompt_q <= 1'b0;
-      ctl_row_q   <= {ROW_W{1'b0}};
-      ctl_last_q  <= {ROW_W{1'b0}};
-      ctl_done_q  <= 1'b1;
-      ctl_cap_q   <= 1'b0;
-      ctl1_got_q  <= 1'b0;
     end else if (bank_clear) begin
       eng_state_q <= ENG_IDLE;
       eng_entry_q <= 1'b0;
@@ -722,9 +584,6 @@ module ga_trk_loop_seq #(
       ovr_req_q   <= 1'b0;
       ovr_halt_q  <= 1'b0;
       loop_busy_q <= 1'b0;
-      ctl_done_q  <= 1'b1;
-      ctl_cap_q   <= 1'b0;
-      ctl1_got_q  <= 1'b0;
     end else begin
       eng_state_q <= eng_next;
       eng_kind_q  <= kind_next;
@@ -764,22 +623,8 @@ module ga_trk_loop_seq #(
       if (int_take) begin
         loop_busy_q <= 1'b1;
         eng_cfg_q   <= corr_q_cfg;
-        ctl1_got_q  <= 1'b0;
       end else if (eng_idle && eng_next == ENG_MICRO) begin
         eng_cfg_q <= 1'b0;
-      end
-
-      ctl_cap_q <= eng_ctl_ack && !eng_ctl_we;
-      if (ctl_cap_q) ctl1_got_q <= 1'b1;
-
-      // Control row writes
-      if (write_go) begin
-        ctl_row_q  <= ctl_first;
-        ctl_last_q <= ctl_last;
-        ctl_done_q <= ctl_skip;
-      end else if (eng_ctl_ack && eng_ctl_we) begin
-        ctl_row_q <= ctl_row_q + 1'b1;
-        if (ctl_row_q == ctl_last_q) ctl_done_q <= 1'b1;
       end
 
       if (eng_state_q == ENG_WRITE && write_end && eng_kind_q == KIND_INT) begin
@@ -791,20 +636,6 @@ module ga_trk_loop_seq #(
   // Epoch of the INT under update
   always @(posedge clk) begin
     if (int_take) int_epoch_q <= corr_q_epoch[GA_TRK_RPT_EPOCH_W-1:0];
-  end
-
-  // Command fields
-  always @(posedge clk) begin
-    if (cmd_take) begin
-      cmd_op_q     <= regs_cmd_op;
-      cmd_sample_q <= regs_cmd_sample;
-      cmd_frac_q   <= regs_cmd_frac;
-      cmd_g2_q     <= regs_cmd_g2;
-      cmd_len_q    <= regs_cmd_len;
-      cmd_bp_q     <= regs_cmd_bp;
-      cmd_pull_q   <= regs_cmd_pull;
-      cmd_track_q  <= regs_cmd_track;
-    end
   end
 
   assign loop_busy = loop_busy_q;

@@ -27,63 +27,84 @@ module ga_trk_loop_status #(
   localparam integer CHAN_W = GA_TRK_CHAN_W;
   localparam integer STATE_W = GA_TRK_STATE_W;
   localparam integer REASON_W = GA_TRK_REASON_W;
-  localparam integer FIELD_W = STATE_W + REASON_W + 1;
-  localparam integer SLOT_W = 8;
+  localparam integer CODE_W = 4;
   localparam integer LAST_CHAN_I = CHANNELS - 1;
   localparam [CHAN_W-1:0] LAST_CHAN = LAST_CHAN_I[CHAN_W-1:0];
+  localparam [CODE_W-1:0] CODE_IDLE = 4'b0000;
 
   // ---------------------------------------------------------------------------
-  // Per-channel state
+  // Status code
   // ---------------------------------------------------------------------------
-  // Each channel sits in an 8-bit slot, so a read by channel index is a plain
-  // mux tree.
-  wire [SLOT_W*CHANNELS-1:0] ch_status;
+  // A live channel (WAIT, PULL_IN, TRACK) has no reason, and a stopped one
+  // (IDLE, LOST) has no outstanding command, so 4 bits hold a status:
+  // {1, state[1:0], outstanding} when live, {0, LOST, reason} when stopped.
+  // Bit 3 is the live bit.
+  function [CODE_W-1:0] encode;
+    input [STATE_W-1:0] state;
+    input [REASON_W-1:0] reason;
+    input outst;
+    begin
+      if (state == GA_TRK_ST_IDLE || state == GA_TRK_ST_LOST) begin
+        encode = {1'b0, state == GA_TRK_ST_LOST, reason};
+      end else begin
+        encode = {1'b1, state[1:0], outst};
+      end
+    end
+  endfunction
+
+  function [STATE_W-1:0] code_state;
+    input [CODE_W-1:1] code;
+    begin
+      if (code[3]) begin
+        code_state = {1'b0, code[2:1]};
+      end else begin
+        code_state = code[2] ? GA_TRK_ST_LOST : GA_TRK_ST_IDLE;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Per-channel codes
+  // ---------------------------------------------------------------------------
+  wire [CODE_W-1:0] st_code = encode(st_state, st_reason, st_outst);
+  wire [CODE_W*CHANNELS-1:0] ch_code;
 
   genvar gc;
   generate
     for (gc = 0; gc < CHANNELS; gc = gc + 1) begin : g_chan
-      reg [ STATE_W-1:0] state_q;
-      reg [REASON_W-1:0] reason_q;
-      reg                outst_q;
+      reg [CODE_W-1:0] code_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          state_q  <= GA_TRK_ST_IDLE;
-          reason_q <= GA_TRK_RS_NONE;
-          outst_q  <= 1'b0;
+          code_q <= CODE_IDLE;
         end else if (status_clear) begin
-          state_q  <= GA_TRK_ST_IDLE;
-          reason_q <= GA_TRK_RS_NONE;
-          outst_q  <= 1'b0;
+          code_q <= CODE_IDLE;
         end else if (st_we && st_chan == gc) begin
-          state_q  <= st_state;
-          reason_q <= st_reason;
-          outst_q  <= st_outst;
+          code_q <= st_code;
         end
       end
 
-      assign ch_status[gc*SLOT_W+:SLOT_W] = {
-        {(SLOT_W - FIELD_W) {1'b0}}, outst_q, reason_q, state_q
-      };
-      assign loop_live[gc] = (state_q != GA_TRK_ST_IDLE) && (state_q != GA_TRK_ST_LOST);
+      assign ch_code[gc*CODE_W+:CODE_W] = code_q;
+      assign loop_live[gc] = code_q[3];
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
   // Read ports
   // ---------------------------------------------------------------------------
-  wire [SLOT_W-1:0] sel_slot = ch_status[sel_chan*SLOT_W+:SLOT_W];
+  wire [CODE_W-1:0] sel_code = ch_code[sel_chan*CODE_W+:CODE_W];
 
-  assign sel_state  = sel_slot[STATE_W-1:0];
-  assign sel_reason = sel_slot[STATE_W+:REASON_W];
-  assign sel_outst  = sel_slot[FIELD_W-1];
+  assign sel_state  = code_state(sel_code[CODE_W-1:1]);
+  assign sel_reason = sel_code[3] ? GA_TRK_RS_NONE : sel_code[1:0];
+  assign sel_outst  = sel_code[3] & sel_code[0];
 
-  wire              st_read_ok = (regs_st_chan <= LAST_CHAN);
-  wire [SLOT_W-1:0] st_read = ch_status[regs_st_chan*SLOT_W+:SLOT_W];
+  wire                st_read_ok = (regs_st_chan <= LAST_CHAN);
+  wire [  CODE_W-1:0] st_read = ch_code[regs_st_chan*CODE_W+:CODE_W];
+  wire [REASON_W-1:0] st_read_reason = st_read[3] ? GA_TRK_RS_NONE : st_read[1:0];
+
+  wire [ STATE_W-1:0] st_read_state = code_state(st_read[CODE_W-1:1]);
 
   assign loop_st_data = st_read_ok ?
-      {st_read[FIELD_W-1], 2'b00, st_read[STATE_W+:REASON_W], 1'b0, st_read[STATE_W-1:0]} : 9'd0;
-
-  wire status_unused = ^{sel_slot[SLOT_W-1:FIELD_W], st_read[SLOT_W-1:FIELD_W]};
+      {st_read[3] & st_read[0], 2'b00, st_read_reason, 1'b0, st_read_state} : 9'd0;
 
 endmodule

@@ -1,0 +1,127 @@
+// =============================================================================
+// ga_trk_loop_seq_sva.sv : loop engine sequencer and in-place queue checks
+// =============================================================================
+
+module ga_trk_loop_seq_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       regs_enable,
+    input logic       seq_go,
+    input logic       corr_q_valid,
+    input logic       loop_q_ready,
+    input logic [2:0] corr_q_type,
+    input logic       regs_cmd_valid,
+    input logic       loop_cmd_ready,
+    input logic       cmd_take,
+    input logic       eng_idle,
+    input logic       eng_entry,
+    input logic       micro_int,
+    input logic       micro_start,
+    input logic [6:0] eng_step,
+    input logic       int_take,
+    input logic       q_pop,
+    input logic       q_discard,
+    input logic       path_last,
+    input logic       loop_busy
+);
+
+  localparam logic [2:0] Q_INT = 3'd0;
+  localparam int STEP_LAST = 127;
+
+  logic sva_reset_seen = 1'b0;
+  logic sva_rst_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sva_reset_seen <= 1'b1;
+  end
+
+  assign sva_rst_n = rst_n & sva_reset_seen;
+
+  // ---------------------------------------------------------------------------
+  // Entry under work
+  // ---------------------------------------------------------------------------
+  // An entry is worked on while the correlator still offers it, and it is
+  // taken once, before the engine is idle again.
+  logic sva_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_taken <= 1'b0;
+    end else if (!regs_enable || eng_idle) begin
+      sva_taken <= 1'b0;
+    end else if (q_pop && corr_q_valid) begin
+      sva_taken <= 1'b1;
+    end
+  end
+
+  a_entry_offered :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      !(regs_enable && eng_entry && !eng_idle && !sva_taken) || corr_q_valid);
+
+  a_pop_once :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      !(q_pop && !eng_idle) || !sva_taken);
+
+  a_int_taken_early :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      !(micro_int && eng_entry && eng_step > 7'd2) || sva_taken);
+
+  a_int_take_offered :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      !int_take || (corr_q_valid && corr_q_type == Q_INT));
+
+  // The idle engine takes only the entries it drops.
+  a_idle_take_drops :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      loop_q_ready && corr_q_valid && eng_idle && regs_enable |=> !regs_enable || eng_idle);
+
+  a_discard_idle :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      !(q_discard && regs_enable) || eng_idle);
+
+  // ---------------------------------------------------------------------------
+  // Start after the coefficient rows are cleared
+  // ---------------------------------------------------------------------------
+  a_wait_for_coef :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      !(!seq_go && regs_enable) || (eng_idle && !loop_cmd_ready && !cmd_take && !q_pop));
+
+  // ---------------------------------------------------------------------------
+  // Microcode steps
+  // ---------------------------------------------------------------------------
+  a_step_range :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      !(micro_int || micro_start) || (int'(eng_step) < STEP_LAST));
+
+  a_last_ends :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      path_last && regs_enable |=> !regs_enable || !(micro_int || micro_start));
+
+  a_busy_int :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      !micro_int || loop_busy);
+
+endmodule
+
+bind ga_trk_loop_seq ga_trk_loop_seq_sva u_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .regs_enable   (regs_enable),
+    .seq_go        (seq_go),
+    .corr_q_valid  (corr_q_valid),
+    .loop_q_ready  (loop_q_ready),
+    .corr_q_type   (corr_q_type),
+    .regs_cmd_valid(regs_cmd_valid),
+    .loop_cmd_ready(loop_cmd_ready),
+    .cmd_take      (cmd_take),
+    .eng_idle      (eng_idle),
+    .eng_entry     (eng_entry_q),
+    .micro_int     (micro_int),
+    .micro_start   (micro_start),
+    .eng_step      (eng_step),
+    .int_take      (int_take),
+    .q_pop         (q_pop),
+    .q_discard     (q_discard),
+    .path_last     (path_last),
+    .loop_busy     (loop_busy)
+);
