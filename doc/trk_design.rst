@@ -49,9 +49,9 @@ ga_trk_regs  APB3 slave, configuration, coefficient buffer, command staging,
 ===========  =================================================================
 
 Every memory is one instance of the project's single-port RAM wrapper.
-Read data appears on the cycle after the address, and no content is reset
-or read before it is written. Each memory has exactly one writer, as
-listed below.
+Read data appears on the cycle after the address and holds until the next
+read, and no content is reset or read before it is written. Each memory
+has exactly one writer, as listed below.
 
 =========================  ===========  =======  ==============================
 memory                     writer       size     contents
@@ -59,14 +59,19 @@ memory                     writer       size     contents
 block buffer               ga_trk_buf   256x64   two blocks of 128 words
 channel state              ga_trk_corr  256x64   5 rows per channel
 control                    ga_trk_loop  256x64   4 rows per channel, 3 used
-loop state                 ga_trk_loop  256x64   4 rows per channel
+loop state                 ga_trk_loop  256x64   4 rows per channel, and the
+                                                 coefficient sets from row 192
 reports and measurements   ga_trk_regs  256x64   64 reports, 4 rows per channel
 =========================  ===========  =======  ==============================
 
 The correlator reads the control RAM through a port of the loop engine,
 with priority over the loop engine's own accesses. Row r of channel c is
 at address 5 c + r in the channel state RAM and at 4 c + r in the control
-and loop state RAMs.
+and loop state RAMs. Word w of coefficient set s is held in bits 31:0 of
+row 192 + 8 s + w of the loop state RAM, and bits 63:32 of the row are
+zero. The loop engine writes zero into these 32 rows in the 32 cycles
+after reset, so every set reads as zero until it is written, and it
+serves every COEF access from them (9.1).
 
 2 Block buffer
 ==============
@@ -299,7 +304,12 @@ SET_DONE   5     none
 ------------------------------------
 
 The loop engine takes queue entries in arrival order. A command from the
-registers is taken before the next entry. The correlator's read of the
+registers is taken before the next entry. The queue is the correlator's
+output entry: the loop engine works on the offered entry in place and
+takes it once it no longer needs its payload, an INT at step 2 of its
+update, when the CORDIC and the magnitudes have their inputs and the
+prompts, epoch and CONFIG flag are held by the engine, and any other
+entry at the end of its processing. The correlator's read of the
 control rows of channel c waits while the queue holds, or the engine is
 processing, an entry of type INT, START_DONE, STOP_DONE or LATE of c or a
 command for c, because each of them writes c's control rows. An update takes at most 128 cycles from the
@@ -491,8 +501,8 @@ measurement word waits for the RAM port, and the loop engine's writes wait
 for an APB read in progress.
 
 The staging registers and the report enables are flops. The coefficient
-sets are held by the loop engine, and every COEF access goes over the
-coefficient port of 9.1. A COEF write is placed in a one-word buffer and
+sets are held in rows of the loop state RAM (section 1), and every COEF
+access goes over the coefficient port of 9.1. A COEF write is placed in a one-word buffer and
 completes at once, unless the buffer still holds an earlier write, in
 which case it waits until the loop engine has taken that one. A COEF read
 waits until the buffer is empty, is then sent, and completes in the cycle
@@ -569,7 +579,8 @@ control read        corr_ctl_req and corr_ctl_addr in cycle t. loop_ctl_gnt
                     granted read returns loop_ctl_rdata in cycle t + 1.
 queue               corr_q_valid with its fields, held until loop_q_ready.
                     An entry moves in a cycle with both high. loop_q_ready
-                    does not depend on corr_q_valid.
+                    does not depend on corr_q_valid. The loop engine reads
+                    the fields of the offered entry until it takes it.
 command             regs_cmd_valid with its fields, held until a cycle with
                     loop_cmd_ready high, in which the command is taken.
 command error       loop_err_valid is a one-cycle pulse with loop_err_code
@@ -578,10 +589,13 @@ coefficients        regs_cf_req with regs_cf_we, regs_cf_addr (set in bits
                     4:3, word in bits 2:0) and regs_cf_wdata in cycle t,
                     held until a cycle with loop_cf_gnt high, in which the
                     access is made. A granted read returns loop_cf_rdata in
-                    cycle t + 1. A write is granted only while the loop
-                    engine is between two entries or commands, so an update
-                    or command never sees two values of one word. A request
-                    is granted within 200 cycles.
+                    cycle t + 1. A read is granted in any cycle in which
+                    the loop engine does not use the loop state RAM. A
+                    write is granted only while the loop engine is between
+                    two entries or commands, so an update or command never
+                    sees two values of one word. No request is granted
+                    while the coefficient rows are cleared after reset. A
+                    request is granted within 200 cycles.
 channel status      regs_st_chan selects a channel, and loop_st_data returns
                     its status word (CHAN_STATUS bits 8:0) in the same cycle.
 loop output         loop_out_valid with its fields, held until

@@ -64,6 +64,45 @@ module ga_trk_loop_disc_sva (
     return (n < 0) ? -m : m;
   endfunction
 
+  // The vectoring CORDIC of the specification, 15 iterations on 26-bit x
+  // and y with the angle in 2^-20 cycle
+  function automatic logic [15:0] cordic_ref(longint ip, longint qp);
+    longint table_a[15] = '{131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163,
+                            81, 41, 20, 10};
+    longint x;
+    longint y;
+    longint z;
+    longint xs;
+    longint ys;
+    if (ip < 0 && qp >= 0) begin
+      x = qp;
+      y = -ip;
+      z = 262144;
+    end else if (ip < 0) begin
+      x = -qp;
+      y = ip;
+      z = -262144;
+    end else begin
+      x = ip;
+      y = qp;
+      z = 0;
+    end
+    for (int i = 0; i < 15; i++) begin
+      xs = x >>> i;
+      ys = y >>> i;
+      if (y >= 0) begin
+        x = x + ys;
+        y = y - xs;
+        z = z + table_a[i];
+      end else begin
+        x = x - ys;
+        y = y + xs;
+        z = z - table_a[i];
+      end
+    end
+    return 16'((z + 8) >>> 4);
+  endfunction
+
   longint sva_e_ref;
   longint sva_l_ref;
   longint sva_ip;
@@ -122,6 +161,10 @@ module ga_trk_loop_disc_sva (
   a_div_quot :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
       !div_done || (longint'($signed(div_quot)) == quot_ref(dll_num, dll_den)));
+
+  a_cordic_exact :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      !cordic_done || (cordic_theta == cordic_ref(sva_ip, sva_qp)));
 
   a_cordic_angle :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
