@@ -92,7 +92,7 @@ module ga_trk_loop #(
   wire        space_read;
   wire        nx_track;
   wire [ 3:0] pend_sets;
-  wire        cmd_take;
+  wire        cmd_start;
   wire [ 1:0] eng_kind;
   wire        eng_cmd;
   wire        int_hold;
@@ -199,7 +199,7 @@ module ga_trk_loop #(
       .int_ready     (int_ready),
       .space_read    (space_read),
       .nx_track      (nx_track),
-      .cmd_take      (cmd_take),
+      .cmd_start     (cmd_start),
       .eng_kind      (eng_kind),
       .eng_cmd       (eng_cmd),
       .int_hold      (int_hold),
@@ -238,7 +238,6 @@ module ga_trk_loop #(
       .loop_ctl_ram_addr (loop_ctl_ram_addr),
       .loop_ctl_ram_wdata(loop_ctl_ram_wdata),
       .loop_ctl_ram_rdata(loop_ctl_ram_rdata),
-      .cmd_take          (cmd_take),
       .regs_cmd_op       (regs_cmd_op),
       .regs_cmd_sample   (regs_cmd_sample),
       .regs_cmd_frac     (regs_cmd_frac),
@@ -309,7 +308,7 @@ module ga_trk_loop #(
       .nx_track      (nx_track),
       .sel_track     (sel_state == GA_TRK_ST_TRACK),
       .pend_sets     (pend_sets),
-      .cmd_take      (cmd_take),
+      .cmd_start     (cmd_start),
       .regs_cmd_carr (regs_cmd_carr),
       .regs_cmd_code (regs_cmd_code),
       .regs_cmd_pull (regs_cmd_pull),

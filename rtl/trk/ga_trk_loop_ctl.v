@@ -18,7 +18,6 @@ module ga_trk_loop_ctl (
     output wire [ 7:0] loop_ctl_ram_addr,
     output wire [63:0] loop_ctl_ram_wdata,
     input  wire [63:0] loop_ctl_ram_rdata,
-    input  wire        cmd_take,
     input  wire [ 1:0] regs_cmd_op,
     input  wire [47:0] regs_cmd_sample,
     input  wire [31:0] regs_cmd_frac,
@@ -65,31 +64,7 @@ module ga_trk_loop_ctl (
   localparam [1:0] KIND_CMD = 2'd2;
   localparam [1:0] KIND_DONE = 2'd3;
 
-  // ---------------------------------------------------------------------------
-  // Command fields
-  // ---------------------------------------------------------------------------
-  reg [        1:0] cmd_op_q;
-  reg [       47:0] cmd_sample_q;
-  reg [ WORD_W-1:0] cmd_frac_q;
-  reg [        9:0] cmd_g2_q;
-  reg [        2:0] cmd_len_q;
-  reg [        4:0] cmd_bp_q;
-  reg [  SET_W-1:0] cmd_pull_q;
-  reg [  SET_W-1:0] cmd_track_q;
   reg [2*SET_W-1:0] pend_sets_q;
-
-  always @(posedge clk) begin
-    if (cmd_take) begin
-      cmd_op_q     <= regs_cmd_op;
-      cmd_sample_q <= regs_cmd_sample;
-      cmd_frac_q   <= regs_cmd_frac;
-      cmd_g2_q     <= regs_cmd_g2;
-      cmd_len_q    <= regs_cmd_len;
-      cmd_bp_q     <= regs_cmd_bp;
-      cmd_pull_q   <= regs_cmd_pull;
-      cmd_track_q  <= regs_cmd_track;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Port and interlock
@@ -120,7 +95,9 @@ module ga_trk_loop_ctl (
   // ---------------------------------------------------------------------------
   // Row contents
   // ---------------------------------------------------------------------------
-  wire cmd_config = (cmd_op_q == GA_TRK_OP_CONFIG);
+  // The registers unit holds a command's fields until the engine takes it,
+  // which is after its last row write.
+  wire cmd_config = (regs_cmd_op == GA_TRK_OP_CONFIG);
   reg [DW-1:0] ctl1_new;
 
   always @(*) begin
@@ -128,20 +105,20 @@ module ga_trk_loop_ctl (
     case (eng_kind)
       KIND_START: begin
         ctl1_new = {DW{1'b0}};
-        ctl1_new[GA_TRK_CR_FRAC+:WORD_W] = cmd_frac_q;
-        ctl1_new[GA_TRK_CR_G2+:10] = cmd_g2_q;
-        ctl1_new[GA_TRK_CR_LEN+:3] = cmd_len_q;
-        ctl1_new[GA_TRK_CR_BP+:5] = cmd_bp_q;
+        ctl1_new[GA_TRK_CR_FRAC+:WORD_W] = regs_cmd_frac;
+        ctl1_new[GA_TRK_CR_G2+:10] = regs_cmd_g2;
+        ctl1_new[GA_TRK_CR_LEN+:3] = regs_cmd_len;
+        ctl1_new[GA_TRK_CR_BP+:5] = regs_cmd_bp;
         ctl1_new[GA_TRK_CR_SPACING+:5] = spacing;
         ctl1_new[GA_TRK_CR_OP+:2] = GA_TRK_OP_START;
       end
       KIND_CMD: begin
-        ctl1_new[GA_TRK_CR_OP+:2] = cmd_op_q;
+        ctl1_new[GA_TRK_CR_OP+:2] = regs_cmd_op;
         if (cmd_config) begin
-          ctl1_new[GA_TRK_CR_LEN+:3] = cmd_len_q;
-          ctl1_new[GA_TRK_CR_BP+:5] = cmd_bp_q;
-          ctl1_new[CR_PEND_PULL+:SET_W] = cmd_pull_q;
-          ctl1_new[CR_PEND_TRACK+:SET_W] = cmd_track_q;
+          ctl1_new[GA_TRK_CR_LEN+:3] = regs_cmd_len;
+          ctl1_new[GA_TRK_CR_BP+:5] = regs_cmd_bp;
+          ctl1_new[CR_PEND_PULL+:SET_W] = regs_cmd_pull;
+          ctl1_new[CR_PEND_TRACK+:SET_W] = regs_cmd_track;
         end
       end
       KIND_DONE: begin
@@ -186,7 +163,7 @@ module ga_trk_loop_ctl (
         2'd1: eng_ctl_wdata = ctl1_new;
         default: begin
           eng_ctl_wdata = (eng_kind == KIND_DONE || eng_kind == KIND_INT) ? {DW{1'b0}} :
-              {16'd0, cmd_sample_q};
+              {16'd0, regs_cmd_sample};
         end
       endcase
     end

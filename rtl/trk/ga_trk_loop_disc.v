@@ -36,25 +36,28 @@ module ga_trk_loop_disc (
   // ---------------------------------------------------------------------------
   // Magnitudes
   // ---------------------------------------------------------------------------
-  // The offered entry holds its sums, so the early magnitude is formed in one
-  // cycle at step 0 and the late one at step 1.
+  // The early pair goes through at step 0 and the late pair at step 1.
   wire             mag_late = (eng_step == 7'd1);
   wire [ACC_W-1:0] mag_i = mag_late ? head_il : head_ie;
   wire [ACC_W-1:0] mag_q = mag_late ? head_ql : head_qe;
-  wire [ACC_W-1:0] mag_abs_i = abs24(mag_i);
-  wire [ACC_W-1:0] mag_abs_q = abs24(mag_q);
-  wire             mag_i_hi = (mag_abs_i >= mag_abs_q);
-  wire [ACC_W-1:0] mag_hi = mag_i_hi ? mag_abs_i : mag_abs_q;
-  wire [ACC_W-1:0] mag_lo = mag_i_hi ? mag_abs_q : mag_abs_i;
-  wire [ACC_W+1:0] mag_sum = {mag_hi, 1'b0} + {1'b0, mag_lo};
-  wire [ACC_W+5:0] mag_prod = {mag_sum, 4'b0000} - {4'b0000, mag_sum};
 
+  reg  [ACC_W-1:0] mag_abs_i_q;
+  reg  [ACC_W-1:0] mag_abs_q_q;
+  reg  [ACC_W+1:0] mag_sum_q;
   reg  [ACC_W-2:0] mag_e_q;
   reg  [ACC_W-2:0] mag_l_q;
 
+  wire             mag_i_hi = (mag_abs_i_q >= mag_abs_q_q);
+  wire [ACC_W-1:0] mag_hi = mag_i_hi ? mag_abs_i_q : mag_abs_q_q;
+  wire [ACC_W-1:0] mag_lo = mag_i_hi ? mag_abs_q_q : mag_abs_i_q;
+  wire [ACC_W+5:0] mag_prod = {mag_sum_q, 4'b0000} - {4'b0000, mag_sum_q};
+
   always @(posedge clk) begin
-    if (micro_int && eng_step == 7'd0) mag_e_q <= mag_prod[6+:ACC_W-1];
-    if (micro_int && mag_late) mag_l_q <= mag_prod[6+:ACC_W-1];
+    mag_abs_i_q <= abs24(mag_i);
+    mag_abs_q_q <= abs24(mag_q);
+    mag_sum_q   <= {mag_hi, 1'b0} + {1'b0, mag_lo};
+    if (micro_int && eng_step == 7'd2) mag_e_q <= mag_prod[6+:ACC_W-1];
+    if (micro_int && eng_step == 7'd3) mag_l_q <= mag_prod[6+:ACC_W-1];
   end
 
   wire [ACC_W-1:0] dll_num = {1'b0, mag_e_q} - {1'b0, mag_l_q};

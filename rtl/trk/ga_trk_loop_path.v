@@ -18,7 +18,7 @@ module ga_trk_loop_path (
     input  wire        nx_track,
     input  wire        sel_track,
     input  wire [ 3:0] pend_sets,
-    input  wire        cmd_take,
+    input  wire        cmd_start,
     input  wire [31:0] regs_cmd_carr,
     input  wire [31:0] regs_cmd_code,
     input  wire [ 1:0] regs_cmd_pull,
@@ -263,7 +263,7 @@ module ga_trk_loop_path (
   // Set of an update from row 2 and the channel's state, of a START from
   // its pull-in set
   always @(posedge clk) begin
-    if (cmd_take) begin
+    if (cmd_start) begin
       set_q <= regs_cmd_pull;
     end else if (uc_cap_row2) begin
       set_q <= sel_track ? ls_q[LS_TRACK+:SET_W] : ls_q[LS_PULL+:SET_W];
@@ -507,7 +507,7 @@ module ga_trk_loop_path (
       lost_q <= go_lost;
       flip_q <= go_flip;
     end
-    if (cmd_take) begin
+    if (cmd_start) begin
       carr_q  <= regs_cmd_carr;
       code_q  <= regs_cmd_code;
       pull_q  <= regs_cmd_pull;

@@ -50,7 +50,7 @@ module ga_trk_loop_seq #(
     output wire         int_ready,
     output wire         space_read,
     output wire         nx_track,
-    output wire         cmd_take,
+    output wire         cmd_start,
     output wire [  1:0] eng_kind,
     output wire         eng_cmd,
     output wire         int_hold,
@@ -178,11 +178,11 @@ module ga_trk_loop_seq #(
        (eng_state_q == ENG_INT_SPACE) || (eng_state_q == ENG_WRITE) ||
        (eng_state_q == ENG_REPORT));
 
-  assign cmd_take = regs_cmd_valid & eng_idle & ~ovr_req_q & ~bank_clear & seq_go;
+  assign cmd_start = regs_cmd_valid & eng_idle & ~ovr_req_q & ~bank_clear & seq_go;
 
   always @(*) begin
     if (eng_idle) begin
-      sel_chan = cmd_take ? regs_cmd_chan : head_chan;
+      sel_chan = cmd_start ? regs_cmd_chan : head_chan;
     end else if (eng_state_q == ENG_OVR) begin
       sel_chan = ovr_chan_q;
     end else begin
@@ -276,7 +276,14 @@ module ga_trk_loop_seq #(
   wire cmd_ch_running = running(sel_state);
   wire cmd_ch_lost = (sel_state == GA_TRK_ST_LOST);
 
-  assign loop_cmd_ready = (eng_idle & ~ovr_req_q & seq_go) | bank_clear;
+  // A command that only changes the status, or is refused, is taken at once.
+  // A START, STOP or CONFIG that writes control rows is taken with its last
+  // row write, so its fields are read from the registers unit until then.
+  reg cmd_keep;
+  wire cmd_done = (eng_state_q == ENG_WRITE) && write_end &&
+      ((eng_kind_q == KIND_START) || (eng_kind_q == KIND_CMD));
+
+  assign loop_cmd_ready = (cmd_start & ~cmd_keep) | cmd_done | bank_clear;
 
   reg err_valid_q;
   reg [1:0] err_code_q;
@@ -322,7 +329,7 @@ module ga_trk_loop_seq #(
 
   // An idle engine drops an INT of a channel that is no longer running and
   // an unknown entry, without regard to corr_q_valid.
-  wire idle_drop = eng_idle && !ovr_req_q && !cmd_take && seq_go &&
+  wire idle_drop = eng_idle && !ovr_req_q && !cmd_start && seq_go &&
       (((head_type == GA_TRK_Q_INT) && !running(
       sel_state
   )) || (head_type > GA_TRK_Q_SET_DONE));
@@ -351,13 +358,14 @@ module ga_trk_loop_seq #(
     err_set    = 1'b0;
     err_code   = GA_TRK_ERR_STATE;
     err_chan   = regs_cmd_chan;
+    cmd_keep   = 1'b0;
 
     case (eng_state_q)
       ENG_IDLE: begin
         q_pop = idle_drop;
         if (ovr_req_q) begin
           eng_next = ENG_OVR;
-        end else if (cmd_take) begin
+        end else if (cmd_start) begin
           chan_next = regs_cmd_chan;
           st_chan   = regs_cmd_chan;
           if (sel_outst) begin
@@ -391,6 +399,7 @@ module ga_trk_loop_seq #(
             kind_next  = KIND_START;
             entry_next = 1'b0;
             cmd_next   = 1'b1;
+            cmd_keep   = 1'b1;
             eng_next   = ENG_MICRO;
           end else if (regs_cmd_op != GA_TRK_OP_NONE) begin
             st_we      = 1'b1;
@@ -400,6 +409,7 @@ module ga_trk_loop_seq #(
             kind_next  = KIND_CMD;
             entry_next = 1'b0;
             cmd_next   = 1'b1;
+            cmd_keep   = 1'b1;
             write_go   = 1'b1;
             ctl_first  = 2'd1;
             ctl_last   = 2'd2;

@@ -9,7 +9,7 @@ module ga_trk_loop_path_sva (
     input logic       micro_start,
     input logic       micro_int,
     input logic       int_take,
-    input logic       cmd_take,
+    input logic       cmd_start,
     input logic       uc_rd,
     input logic       uc_wr,
     input logic       uc_cf,
@@ -66,7 +66,7 @@ module ga_trk_loop_path_sva (
         sva_row2 <= 1'b1;
       end
 
-      if (int_take || cmd_take || path_clear) begin
+      if (int_take || cmd_start || path_clear) begin
         sva_seen <= '0;
       end else if (cf_cap && cf_word >= 3'd3 && cf_word <= 3'd6) begin
         sva_seen[cf_word] <= 1'b1;
@@ -136,7 +136,7 @@ bind ga_trk_loop_path ga_trk_loop_path_sva u_sva (
     .micro_start  (micro_start),
     .micro_int    (micro_int),
     .int_take     (int_take),
-    .cmd_take     (cmd_take),
+    .cmd_start     (cmd_start),
     .uc_rd        (uc_rd),
     .uc_wr        (uc_wr),
     .uc_cf        (uc_cf),

@@ -12,7 +12,7 @@ module ga_trk_loop_seq_sva (
     input logic [2:0] corr_q_type,
     input logic       regs_cmd_valid,
     input logic       loop_cmd_ready,
-    input logic       cmd_take,
+    input logic       cmd_start,
     input logic       eng_idle,
     input logic       eng_entry,
     input logic       micro_int,
@@ -84,7 +84,7 @@ module ga_trk_loop_seq_sva (
   // ---------------------------------------------------------------------------
   a_wait_for_coef :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
-      !(!seq_go && regs_enable) || (eng_idle && !loop_cmd_ready && !cmd_take && !q_pop));
+      !(!seq_go && regs_enable) || (eng_idle && !loop_cmd_ready && !cmd_start && !q_pop));
 
   // ---------------------------------------------------------------------------
   // Microcode steps
@@ -113,7 +113,7 @@ bind ga_trk_loop_seq ga_trk_loop_seq_sva u_sva (
     .corr_q_type   (corr_q_type),
     .regs_cmd_valid(regs_cmd_valid),
     .loop_cmd_ready(loop_cmd_ready),
-    .cmd_take      (cmd_take),
+    .cmd_start      (cmd_start),
     .eng_idle      (eng_idle),
     .eng_entry     (eng_entry_q),
     .micro_int     (micro_int),

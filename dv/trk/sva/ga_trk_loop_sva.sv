@@ -42,6 +42,7 @@ module ga_trk_loop_sva #(
     input logic                loop_st_ram_we,
     input logic [         7:0] loop_st_ram_addr,
     // internal
+    input logic                cmd_start,
     input logic                eng_idle,
     input logic [         5:0] eng_chan
 );
@@ -76,8 +77,8 @@ module ga_trk_loop_sva #(
   // ---------------------------------------------------------------------------
   // The engine works on the offered entry in place, so an entry that writes
   // control rows is pending while it is offered. A command is pending from
-  // the cycle after it is taken until the engine is idle again, so a refused
-  // command is never pending. An INT taken while the engine is busy with it
+  // the cycle after the engine starts it until the engine is idle again, so a
+  // refused command is never pending. An INT taken while the engine is busy with it
   // stays pending the same way.
   logic              sva_cmd_pend;
   logic        [5:0] sva_cmd_chan;
@@ -88,7 +89,7 @@ module ga_trk_loop_sva #(
   int unsigned       sva_cmd_wait;
 
   wire               sva_take = corr_q_valid && loop_q_ready;
-  wire               sva_cmd_take = regs_cmd_valid && loop_cmd_ready && regs_enable;
+  wire               sva_cmd_take = cmd_start && regs_enable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,9 +219,15 @@ module ga_trk_loop_sva #(
   a_cmd_taken :
   assert property (@(posedge clk) disable iff (!sva_rst_n) sva_cmd_wait <= CMD_MAX);
 
+  // A command is taken when the engine starts it, or at the end of the
+  // command it is carrying out.
   a_cmd_ready_idle :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
-      !(loop_cmd_ready && regs_enable) || eng_idle);
+      !(loop_cmd_ready && regs_enable) || cmd_start || (sva_cmd_pend && !eng_idle));
+
+  a_cmd_start_valid :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      !cmd_start || (regs_cmd_valid && eng_idle));
 
   a_update_budget :
   assert property (@(posedge clk) disable iff (!sva_rst_n) sva_busy_run <= BUSY_MAX);
@@ -341,6 +348,7 @@ bind ga_trk_loop ga_trk_loop_sva #(
     .loop_st_ram_en   (loop_st_ram_en),
     .loop_st_ram_we   (loop_st_ram_we),
     .loop_st_ram_addr (loop_st_ram_addr),
+    .cmd_start        (cmd_start),
     .eng_idle         (eng_idle),
     .eng_chan         (eng_chan)
 );
