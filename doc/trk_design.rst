@@ -582,7 +582,13 @@ queue               corr_q_valid with its fields, held until loop_q_ready.
                     does not depend on corr_q_valid. The loop engine reads
                     the fields of the offered entry until it takes it.
 command             regs_cmd_valid with its fields, held until a cycle with
-                    loop_cmd_ready high, in which the command is taken.
+                    loop_cmd_ready high, in which the command is taken. The
+                    loop engine checks a command when it starts it. A
+                    refused command, and one that only changes the channel
+                    status, is taken at once. A START, STOP or CONFIG that
+                    writes control rows is taken in the cycle of its last
+                    row write, and the loop engine reads its fields until
+                    then.
 command error       loop_err_valid is a one-cycle pulse with loop_err_code
                     and loop_err_chan.
 coefficients        regs_cf_req with regs_cf_we, regs_cf_addr (set in bits

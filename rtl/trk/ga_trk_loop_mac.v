@@ -11,8 +11,6 @@ module ga_trk_loop_mac (
 
   localparam integer A_W = 17;
   localparam integer B_W = 17;
-  localparam integer B0_W = 8;
-  localparam integer B1_W = B_W - B0_W;
   localparam integer P_W = A_W + B_W;
 
   // ---------------------------------------------------------------------------
@@ -29,29 +27,16 @@ module ga_trk_loop_mac (
   end
 
   // ---------------------------------------------------------------------------
-  // Partial products
+  // Product
   // ---------------------------------------------------------------------------
-  wire signed [      B0_W:0] b0_s1 = {1'b0, mac_b_s1_q[B0_W-1:0]};
-  wire signed [    B1_W-1:0] b1_s1 = mac_b_s1_q[B_W-1:B0_W];
-
-  reg signed  [  A_W+B0_W:0] mac_pp0_s2_q;
-  reg signed  [A_W+B1_W-1:0] mac_pp1_s2_q;
+  // One Booth array in a whole cycle. The third stage only delays the
+  // product, to keep the step offset of the microcode.
+  reg signed [P_W-1:0] mac_p_s2_q;
+  reg signed [P_W-1:0] mac_p_s3_q;
 
   always @(posedge clk) begin
-    mac_pp0_s2_q <= mac_a_s1_q * b0_s1;
-    mac_pp1_s2_q <= mac_a_s1_q * b1_s1;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Sum
-  // ---------------------------------------------------------------------------
-  wire [P_W-1:0] pp0_ext = {{(P_W - A_W - B0_W - 1) {mac_pp0_s2_q[A_W+B0_W]}}, mac_pp0_s2_q};
-  wire [P_W-1:0] pp1_ext = {mac_pp1_s2_q, {B0_W{1'b0}}};
-
-  reg  [P_W-1:0] mac_p_s3_q;
-
-  always @(posedge clk) begin
-    mac_p_s3_q <= pp0_ext + pp1_ext;
+    mac_p_s2_q <= mac_a_s1_q * mac_b_s1_q;
+    mac_p_s3_q <= mac_p_s2_q;
   end
 
   assign mac_p_s3 = mac_p_s3_q;
