@@ -305,11 +305,11 @@ SET_DONE   5     none
 
 The loop engine takes queue entries in arrival order. A command from the
 registers is taken before the next entry. The queue is the correlator's
-output entry: the loop engine works on the offered entry in place and
-takes it once it no longer needs its payload, an INT at step 2 of its
-update, when the CORDIC and the magnitudes have their inputs and the
-prompts, epoch and CONFIG flag are held by the engine, and any other
-entry at the end of its processing. The correlator's read of the
+output entry. The loop engine works on the offered entry in place and
+takes it once it no longer needs its payload. It takes an INT at step 2
+of its update, once the CORDIC and the magnitudes have their inputs and
+the engine holds the prompts, epoch and CONFIG flag, and any other entry
+at the end of its processing. The correlator's read of the
 control rows of channel c waits while the queue holds, or the engine is
 processing, an entry of type INT, START_DONE, STOP_DONE or LATE of c or a
 command for c, because each of them writes c's control rows. An update takes at most 128 cycles from the
@@ -502,11 +502,11 @@ for an APB read in progress.
 
 The staging registers and the report enables are flops. The coefficient
 sets are held in rows of the loop state RAM (section 1), and every COEF
-access goes over the coefficient port of 9.1. A COEF write is placed in a one-word buffer and
-completes at once, unless the buffer still holds an earlier write, in
-which case it waits until the loop engine has taken that one. A COEF read
-waits until the buffer is empty, is then sent, and completes in the cycle
-after its grant with the word.
+access goes over the coefficient port of 9.1. A COEF write is placed in a
+one-word buffer and completes at once, unless the buffer still holds an
+earlier write, in which case it waits until the loop engine has taken that
+one. A COEF read waits until the buffer is empty, is then sent, and
+completes in the cycle after its grant with the word.
 
 7 Example coefficient sets
 ==========================
