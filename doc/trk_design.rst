@@ -554,8 +554,8 @@ registers and held until the loop engine takes it, so software can stage
 the next command meanwhile.
 
 The coefficient sets are held in rows of the loop state RAM (section 1),
-and every COEF access goes over the coefficient port of 9.1. A COEF write is placed in a
-one-word buffer and completes at once, unless the buffer still holds an
+and every COEF access goes over the coefficient port of 9.1. A COEF write
+is placed in a one-word buffer and completes at once, unless the buffer still holds an
 earlier write, in which case it waits until the loop engine has taken that
 one. A COEF read waits until the buffer is empty, is then sent, and
 completes in the cycle after its grant with the word. While the buffer is
