@@ -569,6 +569,24 @@ module ga_trk_loop_seq #(
 
   assign int_take = eng_idle && (eng_next == ENG_MICRO) && (kind_next == KIND_INT);
 
+  // An overrun clears the correlator's queue register, so an entry can
+  // vanish before it is taken. The engine then drops it and returns to
+  // idle, where the overrun is handled, instead of working on a cleared
+  // entry.
+  reg entry_popped_q;
+  wire entry_gone = eng_entry_q && !eng_idle && (eng_state_q != ENG_OVR) && !entry_popped_q &&
+      !corr_q_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_popped_q <= 1'b0;
+    end else if (bank_clear || eng_idle || entry_gone) begin
+      entry_popped_q <= 1'b0;
+    end else if (q_pop) begin
+      entry_popped_q <= 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eng_state_q <= ENG_IDLE;
@@ -638,6 +656,13 @@ module ga_trk_loop_seq #(
       end
 
       if (eng_state_q == ENG_WRITE && write_end && eng_kind_q == KIND_INT) begin
+        loop_busy_q <= 1'b0;
+      end
+
+      if (entry_gone) begin
+        eng_state_q <= ENG_IDLE;
+        eng_entry_q <= 1'b0;
+        eng_step_q  <= {STEP_W{1'b0}};
         loop_busy_q <= 1'b0;
       end
     end

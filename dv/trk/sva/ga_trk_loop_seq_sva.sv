@@ -6,6 +6,7 @@ module ga_trk_loop_seq_sva (
     input logic       clk,
     input logic       rst_n,
     input logic       regs_enable,
+    input logic       buf_ovr,
     input logic       seq_go,
     input logic       corr_q_valid,
     input logic       loop_q_ready,
@@ -43,6 +44,15 @@ module ga_trk_loop_seq_sva (
   // An entry is worked on while the correlator still offers it, and it is
   // taken once, before the engine is idle again.
   logic sva_taken;
+  logic sva_ovr;
+
+  // After an overrun the correlator withdraws its entry, and the engine
+  // drops an entry it had not yet taken.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sva_ovr <= 1'b0;
+    else if (!regs_enable) sva_ovr <= 1'b0;
+    else if (buf_ovr) sva_ovr <= 1'b1;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,7 +66,7 @@ module ga_trk_loop_seq_sva (
 
   a_entry_offered :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
-      !(regs_enable && eng_entry && !eng_idle && !sva_taken) || corr_q_valid);
+      !(regs_enable && eng_entry && !eng_idle && !sva_taken) || corr_q_valid || sva_ovr);
 
   a_pop_once :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
@@ -107,6 +117,7 @@ bind ga_trk_loop_seq ga_trk_loop_seq_sva u_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .regs_enable   (regs_enable),
+    .buf_ovr       (buf_ovr),
     .seq_go        (seq_go),
     .corr_q_valid  (corr_q_valid),
     .loop_q_ready  (loop_q_ready),

@@ -118,7 +118,7 @@ The layout places the eight SRAM macros in two rows along the upper and lower co
 
 ## Tracking correlator bank (ga_trk)
 
-ga_trk is the first companion block: 48 GPS L1 C/A tracking channels on the same sample bus and clock as the acquisition engine. Samples are written into a double-buffered block buffer of 2,048 samples, and while one block arrives the correlator runs the 48 channel slots over the previous one, 16 samples per cycle, with each channel's state in RAM between its turns. Integrations go to one shared loop engine, which computes the discriminators and filters and writes the NCO words that the correlator uses from the next block on. Its interface and design are specified in doc/trk_interface.rst and doc/trk_design.rst, and its register header is sw/include/ga_trk_regs.h. The bank is not part of release 1.0.
+ga_trk is the first companion block: 48 GPS L1 C/A tracking channels on the same sample bus and clock as the acquisition engine. Samples are written into a double-buffered block buffer of 2,048 samples, and while one block arrives the correlator runs the 48 channel slots one after the other over the previous one, 16 samples per cycle, with each channel's state in RAM between its turns and in one set of registers during its turn. Integrations go to one shared loop engine, which computes the discriminators and filters and writes the NCO words that the correlator uses from the next block on. Its interface and design are specified in doc/trk_interface.rst and doc/trk_design.rst, and its register header is sw/include/ga_trk_regs.h. The bank is not part of release 1.0.
 
 ```
  sample bus      +------------+ 16 samples  +---------------------+
@@ -132,15 +132,16 @@ ga_trk is the first companion block: 48 GPS L1 C/A tracking channels on the same
  irq  <--- | ga_trk_regs     |---------->| ga_trk_loop         |
            | report FIFO,    |<----------| CORDIC, divider,    |
            | measurements    | reports,  | multiplier, states  |
-           | 256x64 RAM      | snapshots | 2 x 256x64 RAM      |
-           +-----------------+           +---------------------+
+           | 256x64 RAM      | snapshots | 2 x 256x64 RAM,     |
+           +-----------------+           | coefficient sets    |
+                                         +---------------------+
 ```
 
 Features:
 
 - 48 channels, each with a 32-bit carrier NCO and phase count, a 32-bit code NCO with its own C/A generator, and early, prompt and late correlators with a spacing of 2/16 to 16/16 chip and a replica code dither against the zero-Doppler staircase.
 - Integrations of 1, 2, 4, 5, 10 or 20 ms aligned to a programmed bit phase, with 24-bit saturating sums.
-- A third-order PLL with a second-order FLL assist (four- or two-quadrant) and a carrier-aided second-order DLL on one loop engine with a 14-iteration CORDIC, a shift-subtract divider and one shared multiplier, four coefficient sets, phase and power lock detectors and the states IDLE, WAIT, PULL_IN, TRACK and LOST.
+- A third-order PLL with a second-order FLL assist (four- or two-quadrant) and a carrier-aided second-order DLL on one microprogrammed loop engine with a 15-iteration CORDIC within 2 LSB of atan2, a shift-subtract divider and one shared multiplier, four coefficient sets held in the loop state RAM, phase and power lock detectors and the states IDLE, WAIT, PULL_IN, TRACK and LOST.
 - START, STOP and CONFIG acting at their sample count, with one outstanding command per channel and lateness judged where the correlator reads the channel's control rows.
 - A 64-entry report FIFO with drop counting, and measurement sets at a programmed TIC guarded by a sequence lock and a written vector.
 
