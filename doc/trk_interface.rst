@@ -411,8 +411,8 @@ no error bit.
 5.3 Taken by the loop engine
 ----------------------------
 
-The loop engine checks the command against the channel when it takes it,
-with the outcomes below, in this order. A refused command sets its
+The loop engine checks the command against the channel when it starts on
+it, with the outcomes below, in this order. A refused command sets its
 CMD_ERR bit and CMD_ERR.CHANNEL and changes nothing else.
 
 ===============================================  ==============================
