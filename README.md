@@ -64,7 +64,7 @@ The repository also holds the first companion block, a 48-channel tracking corre
 | `make ci` | the per-landing checks: lint, elab, test, coverage, formal and mutants |
 | `make lint` | Verilator -Wall and slang on the shipped RTL of both blocks, waivers in rtl/lint_waivers.vlt, and Verible formatting with the options of rtl/verible_format.flags |
 | `make elab` | Yosys reads each block whole and rejects latches, loops, undriven and multiply driven nets |
-| `make test` | every registered model, unit and top-level test on fixed seeds, assertions on, random initial state |
+| `make test` | every registered model, unit and top-level test on fixed seeds, assertions on, random initial state, side by side on all cores (TEST_JOBS sets the number) once their shared binaries are built |
 | `make test-long` | long runs outside CI (the four-instance cold-start sweep) |
 | `make accept-agree` | 200 trials at 45 dB-Hz against the double-precision search, in 8 processes |
 | `make accept-loss` | 2,560 captures at 30 dB-Hz through both whole chains, in 8 processes |
@@ -149,23 +149,39 @@ Measured results of the bank, each with the make target that measured it:
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| reports, NCO word pairs and measurement sets equal to the bit-exact model | every one, 0 mismatches in trk_single (180,073 checks), trk_multi (45,487), trk_edges (106,823), trk_regs (19,865) and trk_late (7,201) | the RTL matches the model exactly | `make test-trk_single`, `make test-trk_multi`, `make test-trk_edges`, `make test-trk_regs`, `make test-trk_late` |
-| the same in the short runs of the performance scenarios, one sample per cycle | every one, 0 mismatches in trk_perf_pullin (85,497 checks, 300 ms), trk_perf_steady (85,617, 300 ms), trk_perf_fxp (84,957, 300 ms), trk_perf_dyn (85,062, 300 ms) and trk_perf_lost (67,607, 240 ms, LOST from PULL_IN 130 ms after the signal stopped) | the RTL matches the model exactly | `make test-trk_perf_pullin`, `make test-trk_perf_steady`, `make test-trk_perf_fxp`, `make test-trk_perf_dyn`, `make test-trk_perf_lost` |
-| worst correlator cycles of one block, 48 running channels, all first integrations and a TIC in one block (LOAD.BLOCK) | 6,642 | under 8,192 | `make test-trk_multi` |
+| reports, NCO word pairs and measurement sets equal to the bit-exact model | every one, 0 mismatches in trk_single (180,073 checks), trk_multi (169,545), trk_edges (106,802), trk_regs (19,865), trk_late (7,186) and trk_traffic (36,402) | the RTL matches the model exactly | `make test-trk_single`, `make test-trk_multi`, `make test-trk_edges`, `make test-trk_regs`, `make test-trk_late`, `make test-trk_traffic` |
+| the same in the error, limit and reset tests | every one, 0 mismatches in trk_err_cmd (28,847 checks), trk_err_window (25,355), trk_err_overrun (12,259), trk_err_fifo (33,283), trk_err_sat (191,782), trk_err_seq (16,492) and trk_err_reset (20,988) | the RTL matches the model exactly | `make test-trk_err_cmd` and the other six |
+| the same in the short runs of the performance scenarios, one sample per cycle | every one, 0 mismatches in trk_perf_pullin (85,457 checks, 300 ms), trk_perf_steady (85,617, 300 ms), trk_perf_fxp (84,957, 300 ms), trk_perf_dyn (85,107, 300 ms) and trk_perf_lost (67,601, 240 ms) | the RTL matches the model exactly | `make test-trk_perf_pullin` and the other four |
+| 48 channels on 32 signals, every channel in TRACK | all 48 in TRACK by 100 ms in the model, the RTL equal to the model throughout (eased lock test, see the known issues) | | `make test-trk_multi` |
+| worst correlator cycles of one block (LOAD.BLOCK), 48 running channels | 7,522 with every epoch and a TIC in one block, 7,607 the worst of all tests | under 8,192 | `make test-trk_err_seq`, `make test-trk_traffic` |
 | worst loop engine cycles of one update (LOAD.UPDATE) | 75 | at most 128 | `make test-trk_multi` |
+| CORDIC against atan2 at full scale, 65,536 angles | within 2 LSB (worst 0.63 LSB) | 2 LSB | `make test-trk_cordic_2lsb` |
 | one channel at 45 dB-Hz with 100 Hz and 0.2 chip handover errors, example 1 ms sets | TRACK reached (model at 160 ms), the RTL equal to the model throughout | | `make test-trk_single` |
-| pull-in at 40 dB-Hz from handover errors within 250 Hz and 0.5 chip, 100 trials (seeds 7101 to 7200) | 94 of 100 in TRACK within 500 ms with the carrier within 25 Hz of the truth, median 157 ms. The other 6 entered TRACK about 500 Hz off the truth. | at least 95% | `make accept-trk-pullin` |
-| steady state at 35 dB-Hz over 2 s after the first TRACK, 24 trials (seeds 7201 to 7224), 8 of them at zero Doppler | RMS code error 0.0511 chip (0.0499 at zero Doppler), RMS carrier phase error 16.4 deg (17.8 deg), 2 trials not in TRACK within 1.5 s | at most 0.05 chip and 10 deg | `make accept-trk-steady` |
+| pull-in at 40 dB-Hz from handover errors within 250 Hz and 0.5 chip, 100 trials (seeds 7101 to 7200), model | 94 of 100 in TRACK within 500 ms with the carrier within 25 Hz of the truth, median 157 ms. The other 6 entered TRACK about 500 Hz off the truth. | at least 95% | `make accept-trk-pullin` |
+| steady state at 35 dB-Hz over 2 s after the first TRACK, 24 trials (seeds 7201 to 7224), 8 of them at zero Doppler, model | RMS code error 0.0511 chip (0.0499 at zero Doppler), RMS carrier phase error 16.4 deg (17.8 deg), 2 trials not in TRACK within 1.5 s | at most 0.05 chip and 10 deg | `make accept-trk-steady` |
 | fixed-point loss, bit-exact against double-precision model on the same samples, steady-state scenario, 24 trials (seeds 7301 to 7324) | RMS code error ratio 0.726, RMS carrier phase error ratio 1.011, over the 19 trials with both models in TRACK within 3 s | at most 1.10 | `make accept-trk-loss` |
-| dynamics at 40 dB-Hz and 1 g (51.53 Hz/s), 20 trials (seeds 7401 to 7420) | TRACK held for 3 s after the first TRACK in 15 of 20 trials. In the other 5 the channel went back to PULL_IN once. | every trial | `make accept-trk-dyn` |
-| loss of signal, 35 to 50 dB-Hz, signal off 300 ms after the first TRACK, 20 trials (seeds 7501 to 7520) | LOST (WEAK) in every trial, 103 ms to 136 ms after the stop, none before it | within 239 ms (interface datasheet, 4.3) | `make accept-trk-lost` |
-| LOST while a 35 dB-Hz signal is present, steady-state trials | 1 of 24 (seed 7218, handover error -243.8 Hz, LOST from PULL_IN without reaching TRACK) | never | `make accept-trk-steady` |
+| dynamics at 40 dB-Hz and 1 g (51.53 Hz/s), 20 trials (seeds 7401 to 7420), model | TRACK held for 3 s after the first TRACK in 15 of 20 trials. In the other 5 the channel went back to PULL_IN once. | every trial | `make accept-trk-dyn` |
+| loss of signal, 35 to 50 dB-Hz, signal off 300 ms after the first TRACK, 20 trials (seeds 7501 to 7520), model | LOST (WEAK) in every trial, 103 ms to 136 ms after the stop, none before it | within 239 ms (interface datasheet, 4.3) | `make accept-trk-lost` |
+| LOST while a 35 dB-Hz signal is present, steady-state trials, model | 1 of 24 (seed 7218, handover error -243.8 Hz, LOST from PULL_IN without reaching TRACK) | never | `make accept-trk-steady` |
 | double-precision correlator sums against NumPy, 13 integrations | largest difference 1.5e-7 | | `make test-trk_numpy` |
-| standard cells of the bank, SRAM macros excluded | 52,675 | under 30,000 | `make synth-trk` |
-| worst slow-corner setup slack at 65.472 MHz, netlist before placement | +3.22 ns | no negative slack | `make synth-trk` |
-| deliberate test bugs (mutants) of the bank | 22 of 30 killed, 4 proved equivalent by eqy (T01, T18, T19, T28), 2 waived (T05, T08), 2 open (T04, T12) | every row killed or proved, at most two waived | `make mutants-trk` |
+| standard cells of the bank, SRAM macros excluded | 40,276 | under 30,000 | `make synth-trk` |
+| worst slow-corner setup slack at 65.472 MHz, netlist before placement | +4.59 ns | no negative slack | `make synth-trk` |
+| deliberate test bugs (mutants) of the bank | 27 of 30 killed, 1 proved equivalent by eqy (T18), 2 open (T31, T50), none waived | every row killed or proved, at most two waived | `make mutants-trk` |
 
-The cells per unit from `make synth-trk` are: correlator 28,421, loop engine 14,836, registers 8,744, block buffer 641, reset synchronizer 3. The first complete RTL of the bank synthesized to 80,373 cells, and one rework of each large unit brought it to the figure above.
+The performance figures are those of the bit-exact model. They carry over to the RTL as far as the short runs above, in which the RTL matched the model bit for bit.
+
+The cells per unit from `make synth-trk`, before and after the second area rework, are listed below. The coefficient sets moved from the registers unit into rows of the loop state RAM.
+
+| unit | before | after |
+|---|---|---|
+| correlator slot control, TIC, snapshot, queue and code generators (ga_trk_corr and its modules outside the lanes) | 12,474 | 7,794 |
+| correlator lanes (ga_trk_corr_lanes and ga_trk_lane_*) | 15,947 | 13,493 |
+| loop engine (ga_trk_loop and its modules) | 14,836 | 13,975 |
+| registers (ga_trk_regs and its modules) | 8,744 | 4,340 |
+| block buffer, reset synchronizer, RAM wrappers | 674 | 674 |
+| total | 52,675 | 40,276 |
+
+The first complete RTL of the bank synthesized to 80,373 cells.
 
 ## Known issues
 
@@ -192,19 +208,17 @@ Each line names an open item and its reason.
 - The invariants that close the bank proof encode the current pipeline schedule of the transform engine, so a retimed engine makes the proof undecided (a failure) until they are updated.
 - The specification says a job without a usable capture ends at once with NO_CAPTURE but gives no cycle figure. `make test-top_abort_units` sees the result written 4 cycles after the push, and the tests allow up to 1,000 cycles.
 - RES_* reads reach the 4-wait-state limit of the specification when they meet a result write and a job take, which leaves no margin.
-- The tracking bank synthesizes to 52,675 standard cells against the limit of 30,000 (`make synth-trk`). One area rework of each of its correlator, loop engine and registers brought it down from 80,373. The largest remaining items are the six adder trees and the per-slot lane constants of the correlator, the flops and multiplier of the loop engine, and the coefficient sets held in flops, which cost about 4,000 cells in ga_trk_regs.
+- The tracking bank synthesizes to 40,276 standard cells against the limit of 30,000 (`make synth-trk`), after two area reworks: correlator slot control 7,794, lanes 13,493, loop engine 13,975, registers 4,340. The second rework kept each field of a slot's state once, found the one chip change of each word instead of every lane position, moved the coefficient sets into loop state RAM rows and worked the loop engine's queue entries in place. Further steps that were seen but not made: the lanes still hold a second accumulator bank that the sequential slots no longer use (about 800 cells), the loop engine's multiplier, CORDIC and divider could share one iterative adder, the correlator's 213-bit queue register could go if the lanes held their integration until it is taken, and the registers unit copies a command that the loop engine could read from the staging registers.
 - The tracking bank has no layout, no gate-level test, no coverage measurement and no formal proof yet. `make pnr`, `make gl`, `make coverage` and `make formal` cover the acquisition engine only, and syn/trk/config.mk holds the synthesis settings only.
 - The performance runs of the tracking bank miss three of their five figures with the example sets (`make accept-trk`): pull-in 94% against 95%, steady-state carrier phase error 16.4 deg against 10 deg and code error 0.0511 chip against 0.05 chip, with one LOST while the signal was present, and TRACK dropped once in 5 of 20 dynamics trials. The fixed-point loss and loss-of-signal figures are met.
 - The 1 ms sets were retuned twice within the loop design formulas of doc/trk_design.rst section 7. The first sets had a four-quadrant FLL, which the navigation bit edges kick by about 13 Hz, and a third-order PLL and second-order FLL in PULL_IN, whose rate integrator winds up during pull-in and makes the tracking PLL slip after TRACK is entered. With them 79 of 100 pull-in trials reached TRACK within 500 ms (`make accept-trk-pullin` before its false-lock check) and the steady-state carrier error was 38.1 deg (`make accept-trk-steady`). The first retune made the FLL two-quadrant and varied the PLL and FLL bandwidths, on copies of the harness with the sets overridden. It brought pull-in to about 95% but left the steady-state carrier error near 38 deg, so it was not kept. The sets of section 7 are the second retune. The 20 ms sets were not changed and are not measured.
 - The remaining pull-in misses are false locks about 500 Hz off the truth from handover errors above 210 Hz, where the two-quadrant FLL of 1 ms integrations has its limit of 250 Hz. The steady-state and dynamics misses come mostly from channels that leave TRACK for PULL_IN. At 35 dB-Hz and 1 ms the phase lock ratio of the lock detector is estimated at about 0.78 against COS_THR of 0.6, so noise or a transient after TRACK is entered can fail 50 consecutive tests, and the lock detector settings were not retuned.
 - The performance runs use the 1 ms sets only, one channel and one signal per trial, noise at the quantizer threshold and a Doppler rate constant from the first sample. The fixed-point loss figure is taken over the trials in which both models reach TRACK within 3 s (19 of 24), because the double-precision model's pull-in differs. The short top-level runs of the scenarios check bit-exactness for 240 ms to 300 ms and do not judge the figures, so the figures carry over to the RTL only as far as those runs.
-- The mutant runs were not repeated after the change of the 1 ms sets, although every test they use drives the example sets. trk_single, trk_multi, trk_edges, trk_regs, trk_late and trk_model pass with the new sets, and trk_single at seed 1102, where the first sets did not reach TRACK within 900 ms, reaches it at 150 ms.
-- The five trk_perf tests add about 2 minutes of wall time to `make test` (14 s to 30 s each).
-- No tracking bank test yet issues a command in the window where either outcome is allowed or too late, meets the CMD_BUSY refusal, drives an overrun or resets the bank in mid-traffic. The model's overrun is exact only when no queue entry is pending.
-- trk_cordic_2lsb fails and is registered as an expected failure. The CORDIC as specified (14 iterations, rounded angle table) is up to 3.6 LSB (0.02 degrees) from atan2 at full scale, against the 2 LSB the test asks. The specification gives no bound, and trk_model checks the 4 LSB that the table rounding allows.
-- trk_multi runs 48 channels, but the signal generator holds 16 signals, so 32 of the channels track PRNs with no signal present.
-- The tracking testbench writes RPT_EN, IF_WORD and the coefficient sets only while the bank is quiet, and arms the TIC only when no earlier TIC is pending, because the model processes a block when it completes and so runs up to a block ahead of the RTL.
-- ga_trk_corr.v (1,324 lines) and ga_trk_loop.v (1,659 lines) are well past the house guide of about 600 lines of logic per file and are not split.
-- Two tracking bank mutants survive with neither a kill nor a proof and are listed in dv/mutants/open.txt: T04 (the command flag on the path of a STOP of a LOST channel, which trk_late exercises without telling the copies apart) and T12 (the upper bits of the code word in the START's code integrator subtraction, where eqy could not prove equivalence).
+- In the error tests a CMD refused with pslverr is counted as a CMD_BUSY refusal from its timing alone, and for channel 47 no command is written between a block handover and the read of its rows with its sample in the block just handed over, because the model always judges it against the later block. The overrun test's comparison is exact only when every entry pending at the overrun is an integration, which is how the test is built. The saturated accumulator case uses a noiseless 95 dB-Hz signal, because constant input cannot reach the limit.
+- After an overrun the correlator clears its queue register, and the loop engine drops an entry it had started but not yet taken. A snapshot dropped this way leaves a partial measurement set with SEQ odd, which no test covers.
+- trk_multi eases the phase lock test (COS_THR 100 and a pull-in LOCK_N of 5) so that all 48 channels reach TRACK in its run time, and its second channels on the same signals use 1 ms integrations only. With the example sets several channels took up to 600 ms or did not reach TRACK, in line with the steady-state miss above.
+- trk_traffic checks each register write under traffic against every placement that interface datasheet 3.4 allows, but commands inside such a window and a START within 200 cycles of an IF_WORD or COEF write are not modelled and not issued, and a TIC arm and a COEF write to an unused set are applied where the model puts them. The update-rule check is paused inside a window.
+- Two tracking bank mutants survive with neither a kill nor a proof and are listed in dv/mutants/open.txt: T31 (the upper RAM word ORed into the registers unit's read data) and T50 (the add or subtract choice of the second division step of a lane bound). The table was refilled after the rework: 27 of its 30 rows pointed at lines that are gone, they left it, and 27 rows were drawn with dv/mutants/draw_mutants across the reworked files.
+- The correlator's snapshot is exact for code words below 2^30 and the lanes need the upper half of the code word at or below 4,369. The code word range of the interface datasheet keeps both. The correlator's checker reads internal signals of the lanes, so a rework of the lanes must update its bind. The worst LOAD.BLOCK with a TIC in lanes 14 and 15 was not measured.
 - The tracking model prints a warning when a sample and a CMD write land in the same cycle, because the testbench passes the count of the last sample before that cycle (interface datasheet 5.5) while the model has already taken that cycle's sample. The results are unaffected.
-- With the tracking bank's tests and mutants, `make ci` took 45 minutes on 8 cores (`.ci/run` on a clean clone), over the half hour it aims at. The slower subsets have not been moved to named targets outside CI.
+- `make test` runs its tests side by side, but coverage, formal and the mutant runs of both blocks follow it one after another in `make ci`.
