@@ -221,4 +221,4 @@ Each line names an open item and its reason.
 - Two tracking bank mutants survive with neither a kill nor a proof and are listed in dv/mutants/open.txt: T31 (the upper RAM word ORed into the registers unit's read data) and T50 (the add or subtract choice of the second division step of a lane bound). The table was refilled after the rework: 27 of its 30 rows pointed at lines that are gone, they left it, and 27 rows were drawn with dv/mutants/draw_mutants across the reworked files.
 - The correlator's snapshot is exact for code words below 2^30 and the lanes need the upper half of the code word at or below 4,369. The code word range of the interface datasheet keeps both. The correlator's checker reads internal signals of the lanes, so a rework of the lanes must update its bind. The worst LOAD.BLOCK with a TIC in lanes 14 and 15 was not measured.
 - The tracking model prints a warning when a sample and a CMD write land in the same cycle, because the testbench passes the count of the last sample before that cycle (interface datasheet 5.5) while the model has already taken that cycle's sample. The results are unaffected.
-- `make test` runs its tests side by side, but coverage, formal and the mutant runs of both blocks follow it one after another in `make ci`.
+- `make ci` took 24 minutes on 8 cores (`.ci/run` on a clean clone with an empty HOME), within the half hour it aims at. Its tests run side by side, and coverage, formal and the mutant runs of both blocks follow them one after another.
