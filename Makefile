@@ -92,14 +92,25 @@ synth-trk:
 # Layout and sign-off timing at the slow and fast corners (outside CI)
 # -----------------------------------------------------------------------------
 PNR_DIR      := $(BUILD)/pnr
+PNR_TRK_DIR  := $(BUILD)/pnr_trk
 PNR_CORES    ?= $(shell nproc)
 
-.PHONY: pnr
-pnr:
-	rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
-	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(PNR_CORES) finish
-	syn/check_pnr $(PNR_DIR)
+# $(call pnr_run,top,folder,config)
+define pnr_run
+	rm -rf $(2) && mkdir -p $(2)
+	$(MAKE) -C $(2) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/$(3) NUM_CORES=$(PNR_CORES) finish
+	syn/check_pnr $(2) $(1)
+endef
+
+.PHONY: pnr pnr-acq pnr-trk
+pnr: pnr-acq pnr-trk
+
+pnr-acq:
+	$(call pnr_run,ga_acq,$(PNR_DIR),syn/config.mk)
+
+pnr-trk:
+	$(call pnr_run,ga_trk,$(PNR_TRK_DIR),syn/trk/config.mk)
 
 # -----------------------------------------------------------------------------
 # Mutants

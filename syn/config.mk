@@ -49,6 +49,7 @@ export CORNERS            = slow fast
 export DIE_AREA           = 0 0 2390.4 950
 export CORE_AREA          = 20 20 2370.4 930
 export MACRO_PLACEMENT_TCL = $(GA_ROOT)/syn/macro_place.tcl
+export GA_MACRO_ROWS     = $(GA_ROOT)/syn/macro_rows.tcl
 export MACRO_PLACE_HALO   = 20 20
 export TAPCELL_TCL        = $(GA_ROOT)/syn/tapcell.tcl
 export PDN_TCL            = $(GA_ROOT)/syn/pdn.tcl

@@ -16,19 +16,10 @@ set gap 40.0
 # -----------------------------------------------------------------------------
 # Every macro pin is on the lower edge, so the upper row is placed R0 and the
 # lower row MX, both with their pins towards the standard cells between them.
-# Each entry is a master and the part of the instance path that picks it out.
-set upper_row {
-  RM_IHPSG13_1P_1024x32_c2_bm_bist u_code
-  RM_IHPSG13_1P_1024x16_c2_bm_bist u_code
-  RM_IHPSG13_1P_512x64_c2_bm_bist  u_bank0
-  RM_IHPSG13_1P_512x64_c2_bm_bist  u_bank1
-}
-set lower_row {
-  RM_IHPSG13_1P_64x64_c2_bm_bist   u_regs
-  RM_IHPSG13_1P_512x8_c3_bm_bist   u_corr_acc
-  RM_IHPSG13_1P_512x64_c2_bm_bist  u_corr_acc
-  RM_IHPSG13_1P_4096x16_c3_bm_bist u_capture
-}
+# The rows come from the block's file named by GA_MACRO_ROWS, which sets
+# upper_row and lower_row: each entry is a master and the part of the
+# instance path that picks it out.
+source $::env(GA_MACRO_ROWS)
 
 proc find_macro { block master_name part } {
   set found {}

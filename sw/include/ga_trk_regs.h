@@ -48,7 +48,7 @@
 /* -----------------------------------------------------------------------------
  * Reset values
  * ----------------------------------------------------------------------------- */
-#define GA_TRK_ID_VALUE               0x47540100u
+#define GA_TRK_ID_VALUE               0x47540101u
 #define GA_TRK_CTRL_RESET             0x00000000u
 #define GA_TRK_STATUS_RESET           0x00000000u
 #define GA_TRK_IF_WORD_RESET          0x00000000u

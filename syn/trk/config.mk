@@ -31,3 +31,27 @@ export ADDITIONAL_TYP_LIBS  = $(foreach m,$(GA_MACROS),$(GA_SRAM)/lib/$(m)_typ_1
 export ADDITIONAL_FAST_LIBS = $(foreach m,$(GA_MACROS),$(GA_SRAM)/lib/$(m)_fast_1p32V_m55C.lib)
 export ADDITIONAL_GDS     = $(foreach m,$(GA_MACROS),$(GA_SRAM)/gds/$(m).gds)
 export CORNERS            = slow fast
+
+# Floorplan
+# Three macros along the upper core edge and two along the lower one, with
+# the logic between them, as for the acquisition engine. The 20 um margin
+# holds the power ring. The core is as wide as the upper row needs.
+export DIE_AREA           = 0 0 2480 800
+export CORE_AREA          = 20 20 2460 780
+export MACRO_PLACEMENT_TCL = $(GA_ROOT)/syn/macro_place.tcl
+export GA_MACRO_ROWS      = $(GA_ROOT)/syn/trk/macro_rows.tcl
+export MACRO_PLACE_HALO   = 20 20
+export TAPCELL_TCL        = $(GA_ROOT)/syn/tapcell.tcl
+export PDN_TCL            = $(GA_ROOT)/syn/pdn.tcl
+export PLACE_PINS_ARGS    = -exclude top:* -exclude bottom:*
+
+# Placement, clock tree and routing, with the hold repair of the SRAM inputs
+# of the acquisition engine
+export PLACE_DENSITY      = 0.60
+export TNS_END_PERCENT    = 100
+export PRE_DETAIL_PLACE_TCL = $(GA_ROOT)/syn/macro_inputs.tcl
+export USE_FILL           = 1
+export HOLD_SLACK_MARGIN  = 0.2
+export SETUP_SLACK_MARGIN = 0.2
+export POST_CTS_TCL       = $(GA_ROOT)/syn/cts_hold.tcl
+export POST_FINAL_REPORT_TCL = $(GA_ROOT)/syn/pnr_report.tcl
