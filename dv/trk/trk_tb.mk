@@ -8,6 +8,8 @@ TRK_TB_RTL_F   := rtl/ga_trk.f
 TRK_TB_SRCS    := dv/tb/tb_apb_sva.sv dv/trk/tb/tb_trk_port_sva.sv dv/trk/tb/tb_ga_trk.sv
 TRK_TB_HDRS    := dv/trk/tb/tb_trk_env.svh dv/trk/tb/tb_trk_tests.svh dv/trk/tb/tb_trk_tests_err.svh \
                   dv/trk/tb/tb_trk_tests_traffic.svh dv/trk/tb/tb_trk_tests_perf.svh \
+                  dv/trk/tb/tb_trk_tests_cov.svh dv/trk/tb/tb_trk_tests_mut.svh \
+                  dv/trk/tb/tb_trk_tests_gap.svh \
                   dv/trk/model/ga_trk_model_dpi.svh rtl/include/ga_trk_defs.vh
 TRK_TB_RTL     := $(filter %.v,$(shell cat $(TRK_TB_RTL_F)))
 TRK_TB_SVA     := $(wildcard dv/trk/sva/*.sv)

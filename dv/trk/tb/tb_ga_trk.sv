@@ -83,9 +83,12 @@ module tb_ga_trk;
   `include "tb_trk_env.svh"
   `include "tb_trk_tests.svh"
   `include "tb_trk_tests_err.svh"
+  `include "tb_trk_tests_cov.svh"
+  `include "tb_trk_tests_mut.svh"
+  `include "tb_trk_tests_gap.svh"
 
   initial begin
-    trk_tests_err tests;
+    trk_tests_gap tests;
     start_test("trk_single");
     tests = new();
     tests.reset_dut(6);
