@@ -151,11 +151,6 @@ module ga_trk_corr #(
   wire [          2:0] cmd_type;
   wire                 snap_push;
 
-  // Slots run one after the other on bank 0 of the lanes.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                 lane_last_bank;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // ---------------------------------------------------------------------------
   // Block sequence and TIC
   // ---------------------------------------------------------------------------
@@ -371,20 +366,16 @@ module ga_trk_corr #(
       .lane_hit        (lane_hit),
       .lane_tok_valid  (tok_valid),
       .lane_tok_mask   (tok_mask),
-      .lane_tok_bank   (1'b0),
       .lane_tok_last   (tok_last),
       .lane_tok_int    (tok_int),
       .lane_tok_restart(tok_restart),
       .lane_rd_data    (buf_rd_data),
       .lane_acc_wr_rows(lane_acc_wr_rows),
-      .lane_acc_wr_bank(1'b0),
       .lane_acc_wr_data(lane_acc_wr_data),
-      .lane_acc_rd_bank(1'b0),
       .lane_acc_rd_data(lane_acc_rd_data),
       .lane_int_valid  (lane_int_valid),
       .lane_int_data   (lane_int_data),
-      .lane_last_valid (lane_last_valid),
-      .lane_last_bank  (lane_last_bank)
+      .lane_last_valid (lane_last_valid)
   );
 
   // ---------------------------------------------------------------------------

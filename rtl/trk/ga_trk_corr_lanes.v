@@ -21,22 +21,18 @@ module ga_trk_corr_lanes (
     // word issue
     input  wire         lane_tok_valid,
     input  wire [ 15:0] lane_tok_mask,
-    input  wire         lane_tok_bank,
     input  wire         lane_tok_last,
     input  wire         lane_tok_int,
     input  wire         lane_tok_restart,
     input  wire [ 63:0] lane_rd_data,
-    // accumulator banks
+    // accumulators
     input  wire [  2:0] lane_acc_wr_rows,
-    input  wire         lane_acc_wr_bank,
     input  wire [ 63:0] lane_acc_wr_data,
-    input  wire         lane_acc_rd_bank,
     output wire [143:0] lane_acc_rd_data,
     // results
     output wire         lane_int_valid,
     output wire [143:0] lane_int_data,
-    output wire         lane_last_valid,
-    output wire         lane_last_bank
+    output wire         lane_last_valid
 );
 
   `include "ga_trk_defs.vh"
@@ -58,24 +54,20 @@ module ga_trk_corr_lanes (
   reg             load_carr;
   reg             w1_valid;
   reg [LANES-1:0] w1_mask;
-  reg             w1_bank;
   reg             w1_last;
   reg             w1_int;
   reg             w1_restart;
   reg             w2_valid;
   reg [LANES-1:0] w2_mask;
-  reg             w2_bank;
   reg             w2_last;
   reg             w2_int;
   reg             w2_restart;
   reg [     63:0] w2_data;
   reg             w3_valid;
-  reg             w3_bank;
   reg             w3_last;
   reg             w3_int;
   reg             w3_restart;
   reg             w4_valid;
-  reg             w4_bank;
   reg             w4_last;
   reg             w4_int;
   reg             w4_restart;
@@ -85,24 +77,20 @@ module ga_trk_corr_lanes (
       load_carr  <= 1'b0;
       w1_valid   <= 1'b0;
       w1_mask    <= {LANES{1'b0}};
-      w1_bank    <= 1'b0;
       w1_last    <= 1'b0;
       w1_int     <= 1'b0;
       w1_restart <= 1'b0;
       w2_valid   <= 1'b0;
       w2_mask    <= {LANES{1'b0}};
-      w2_bank    <= 1'b0;
       w2_last    <= 1'b0;
       w2_int     <= 1'b0;
       w2_restart <= 1'b0;
       w2_data    <= 64'd0;
       w3_valid   <= 1'b0;
-      w3_bank    <= 1'b0;
       w3_last    <= 1'b0;
       w3_int     <= 1'b0;
       w3_restart <= 1'b0;
       w4_valid   <= 1'b0;
-      w4_bank    <= 1'b0;
       w4_last    <= 1'b0;
       w4_int     <= 1'b0;
       w4_restart <= 1'b0;
@@ -110,24 +98,20 @@ module ga_trk_corr_lanes (
       load_carr  <= lane_slot_load;
       w1_valid   <= lane_tok_valid & ~lane_clear;
       w1_mask    <= lane_tok_mask;
-      w1_bank    <= lane_tok_bank;
       w1_last    <= lane_tok_last;
       w1_int     <= lane_tok_int;
       w1_restart <= lane_tok_restart;
       w2_valid   <= w1_valid & ~lane_clear;
       w2_mask    <= w1_mask;
-      w2_bank    <= w1_bank;
       w2_last    <= w1_last;
       w2_int     <= w1_int;
       w2_restart <= w1_restart;
       w2_data    <= lane_rd_data;
       w3_valid   <= w2_valid & ~lane_clear;
-      w3_bank    <= w2_bank;
       w3_last    <= w2_last;
       w3_int     <= w2_int;
       w3_restart <= w2_restart;
       w4_valid   <= w3_valid & ~lane_clear;
-      w4_bank    <= w3_bank;
       w4_last    <= w3_last;
       w4_int     <= w3_int;
       w4_restart <= w3_restart;
@@ -210,7 +194,7 @@ module ga_trk_corr_lanes (
   );
 
   // ---------------------------------------------------------------------------
-  // Accumulator banks
+  // Accumulators
   // ---------------------------------------------------------------------------
   wire [ACCS*ACC_W-1:0] acc_now_all;
 
@@ -218,16 +202,13 @@ module ga_trk_corr_lanes (
       .clk        (clk),
       .rst_n      (rst_n),
       .acc_valid  (w4_valid),
-      .acc_bank   (w4_bank),
       .acc_restart(w4_restart),
       .acc_sum    (w4_sum_all),
       .acc_carry  (w4_carry),
       .acc_now    (acc_now_all),
       .acc_new    (lane_int_data),
       .acc_wr_rows(lane_acc_wr_rows),
-      .acc_wr_bank(lane_acc_wr_bank),
       .acc_wr_data(lane_acc_wr_data),
-      .acc_rd_bank(lane_acc_rd_bank),
       .acc_rd_data(lane_acc_rd_data)
   );
 
@@ -250,6 +231,5 @@ module ga_trk_corr_lanes (
 
   assign lane_int_valid  = w4_valid & w4_int;
   assign lane_last_valid = w4_valid & w4_last;
-  assign lane_last_bank  = w4_bank;
 
 endmodule

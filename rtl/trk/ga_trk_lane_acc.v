@@ -1,5 +1,5 @@
 // =============================================================================
-// ga_trk_lane_acc.v : two banks of six saturating accumulators
+// ga_trk_lane_acc.v : six saturating accumulators
 // =============================================================================
 
 module ga_trk_lane_acc (
@@ -7,7 +7,6 @@ module ga_trk_lane_acc (
     input  wire         rst_n,
     // word stage 4
     input  wire         acc_valid,
-    input  wire         acc_bank,
     input  wire         acc_restart,
     input  wire [ 65:0] acc_sum,
     input  wire [  5:0] acc_carry,
@@ -15,9 +14,7 @@ module ga_trk_lane_acc (
     output wire [143:0] acc_new,
     // state rows
     input  wire [  2:0] acc_wr_rows,
-    input  wire         acc_wr_bank,
     input  wire [ 63:0] acc_wr_data,
-    input  wire         acc_rd_bank,
     output wire [143:0] acc_rd_data
 );
 
@@ -61,27 +58,25 @@ module ga_trk_lane_acc (
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Banks
+  // Accumulators
   // ---------------------------------------------------------------------------
-  // Slots alternate between the banks, so one bank can be written back while
-  // the next slot runs on the other. The next slot's sums are loaded into
-  // the free bank straight from its state rows 2 to 4 (bits 63:48, 63:0 and
-  // 63:0 of the rows hold bits 15:0, 79:16 and 143:80 of the sums).
-  reg [ACCS*ACC_W-1:0] acc_bank0;
-  reg [ACCS*ACC_W-1:0] acc_bank1;
+  // A slot's sums are loaded straight from its state rows 2 to 4 (bits
+  // 63:48, 63:0 and 63:0 of the rows hold bits 15:0, 79:16 and 143:80 of
+  // the sums) and read back from here when the slot writes back.
+  reg [ACCS*ACC_W-1:0] acc_q;
 
   genvar a;
 
   generate
     for (a = 0; a < ACCS; a = a + 1) begin : g_acc
-      assign acc_now[ACC_W*a+:ACC_W] = acc_bank ? acc_bank1[ACC_W*a+:ACC_W] : acc_bank0[ACC_W*a+:ACC_W];
       assign acc_new[ACC_W*a+:ACC_W] = acc_sat_add(
-          acc_now[ACC_W*a+:ACC_W], acc_sum[SUM_W*a+:SUM_W], acc_carry[a]
+          acc_q[ACC_W*a+:ACC_W], acc_sum[SUM_W*a+:SUM_W], acc_carry[a]
       );
     end
   endgenerate
 
-  assign acc_rd_data = acc_rd_bank ? acc_bank1 : acc_bank0;
+  assign acc_now     = acc_q;
+  assign acc_rd_data = acc_q;
 
   // Each row is written as a whole, and a START writes zero to all three.
   wire [ACCS*ACC_W-1:0] acc_row_data;
@@ -90,32 +85,22 @@ module ga_trk_lane_acc (
   assign acc_row_data = {acc_wr_data, acc_wr_data, acc_wr_data[63:48]};
   assign acc_row_sel  = {{64{acc_wr_rows[2]}}, {64{acc_wr_rows[1]}}, {16{acc_wr_rows[0]}}};
 
-  // Each bank bit takes its row, its sum or itself, as an AND-OR of
-  // decoded enables. A row write wins over a sum into the same bank, and a
-  // restart leaves the sum out, which writes zero.
+  // Each bit takes its row, its sum or itself, as an AND-OR of decoded
+  // enables. A row write wins over a sum, and a restart leaves the sum out,
+  // which writes zero.
   wire [ACCS*ACC_W-1:0] keep_sum;
-  wire [ACCS*ACC_W-1:0] row_0;
-  wire [ACCS*ACC_W-1:0] row_1;
-  wire [ACCS*ACC_W-1:0] sum_0;
-  wire [ACCS*ACC_W-1:0] sum_1;
-  wire [ACCS*ACC_W-1:0] hold_0;
-  wire [ACCS*ACC_W-1:0] hold_1;
+  wire [ACCS*ACC_W-1:0] take_sum;
+  wire [ACCS*ACC_W-1:0] hold;
 
   assign keep_sum = {(ACCS * ACC_W) {!acc_restart}};
-  assign row_0 = acc_row_sel & {(ACCS * ACC_W) {!acc_wr_bank}};
-  assign row_1 = acc_row_sel & {(ACCS * ACC_W) {acc_wr_bank}};
-  assign sum_0 = ~row_0 & {(ACCS * ACC_W) {acc_valid && !acc_bank}};
-  assign sum_1 = ~row_1 & {(ACCS * ACC_W) {acc_valid && acc_bank}};
-  assign hold_0 = ~row_0 & ~sum_0;
-  assign hold_1 = ~row_1 & ~sum_1;
+  assign take_sum = ~acc_row_sel & {(ACCS * ACC_W) {acc_valid}};
+  assign hold     = ~acc_row_sel & ~take_sum;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_bank0 <= {(ACCS * ACC_W) {1'b0}};
-      acc_bank1 <= {(ACCS * ACC_W) {1'b0}};
+      acc_q <= {(ACCS * ACC_W) {1'b0}};
     end else begin
-      acc_bank0 <= (row_0 & acc_row_data) | (sum_0 & keep_sum & acc_new) | (hold_0 & acc_bank0);
-      acc_bank1 <= (row_1 & acc_row_data) | (sum_1 & keep_sum & acc_new) | (hold_1 & acc_bank1);
+      acc_q <= (acc_row_sel & acc_row_data) | (take_sum & keep_sum & acc_new) | (hold & acc_q);
     end
   end
 

@@ -22,9 +22,8 @@ module ga_trk_corr_sva #(
     input logic [     5:0] corr_q_chan,
     input logic            corr_ram_en,
     // internal
-    input logic [     1:0] drained,
+    input logic            drained,
     input logic            sum_valid,
-    input logic            sum_bank,
     input logic [     5:0] sum_sign,
     input logic [6*24-1:0] acc_now,
     input logic [6*24-1:0] acc_new,
@@ -199,7 +198,7 @@ module ga_trk_corr_sva #(
 
   a_drained_known :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
-      sum_valid |-> !drained[sum_bank] || sva_clear);
+      sum_valid |-> !drained || sva_clear);
 
   // ---------------------------------------------------------------------------
   // Slot constants
@@ -236,9 +235,8 @@ bind ga_trk_corr ga_trk_corr_sva #(
     .corr_q_type  (corr_q_type),
     .corr_q_chan  (corr_q_chan),
     .corr_ram_en  (corr_ram_en),
-    .drained      ({1'b0, u_slot.drained}),
+    .drained      (u_slot.drained),
     .sum_valid    (u_lanes.w4_valid),
-    .sum_bank     (u_lanes.w4_bank),
     .sum_sign({
       u_lanes.w4_sum[5][10],
       u_lanes.w4_sum[4][10],

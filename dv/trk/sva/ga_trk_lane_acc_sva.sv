@@ -6,17 +6,14 @@ module ga_trk_lane_acc_sva (
     input logic         clk,
     input logic         rst_n,
     input logic         acc_valid,
-    input logic         acc_bank,
     input logic         acc_restart,
     input logic [ 65:0] acc_sum,
     input logic [  5:0] acc_carry,
     input logic [143:0] acc_now,
     input logic [143:0] acc_new,
     input logic [  2:0] acc_wr_rows,
-    input logic         acc_wr_bank,
     input logic [ 63:0] acc_wr_data,
-    input logic [143:0] acc_bank0,
-    input logic [143:0] acc_bank1
+    input logic [143:0] acc_q
 );
 
   localparam int ACCS = 6;
@@ -42,7 +39,7 @@ module ga_trk_lane_acc_sva (
   end
 
   // ---------------------------------------------------------------------------
-  // Bank writes
+  // Accumulator writes
   // ---------------------------------------------------------------------------
   // Rows 2 to 4 hold bits 15:0, 79:16 and 143:80. A row write wins over a
   // sum, a restart leaves zero and every other bit holds.
@@ -54,38 +51,24 @@ module ga_trk_lane_acc_sva (
   assign row_data = {acc_wr_data, acc_wr_data, acc_wr_data[63:48]};
   assign sum_next = acc_restart ? 144'd0 : acc_new;
 
-  function automatic logic [143:0] bank_next(input logic [143:0] bank, input logic row_write,
-                                             input logic sum_write);
-    logic [143:0] sel;
-    sel = row_write ? row_sel : 144'd0;
-    return (sel & row_data) | (~sel & (sum_write ? sum_next : bank));
-  endfunction
-
-  logic [143:0] sva_bank0;
-  logic [143:0] sva_bank1;
+  logic [143:0] sva_acc;
   logic         sva_started;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sva_bank0   <= '0;
-      sva_bank1   <= '0;
+      sva_acc     <= '0;
       sva_started <= 1'b0;
     end else begin
-      sva_bank0   <= bank_next(acc_bank0, !acc_wr_bank, acc_valid && !acc_bank);
-      sva_bank1   <= bank_next(acc_bank1, acc_wr_bank, acc_valid && acc_bank);
+      sva_acc     <= (row_sel & row_data) | (~row_sel & (acc_valid ? sum_next : acc_q));
       sva_started <= 1'b1;
     end
   end
 
-  a_bank0_next :
-  assert property (@(posedge clk) disable iff (!rst_n) sva_started |-> acc_bank0 == sva_bank0);
+  a_acc_next :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_started |-> acc_q == sva_acc);
 
-  a_bank1_next :
-  assert property (@(posedge clk) disable iff (!rst_n) sva_started |-> acc_bank1 == sva_bank1);
-
-  a_now_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      acc_now == (acc_bank ? acc_bank1 : acc_bank0));
+  a_now_acc :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_now == acc_q);
 
   c_saturate :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -97,15 +80,12 @@ bind ga_trk_lane_acc ga_trk_lane_acc_sva u_sva (
     .clk        (clk),
     .rst_n      (rst_n),
     .acc_valid  (acc_valid),
-    .acc_bank   (acc_bank),
     .acc_restart(acc_restart),
     .acc_sum    (acc_sum),
     .acc_carry  (acc_carry),
     .acc_now    (acc_now),
     .acc_new    (acc_new),
     .acc_wr_rows(acc_wr_rows),
-    .acc_wr_bank(acc_wr_bank),
     .acc_wr_data(acc_wr_data),
-    .acc_bank0  (acc_bank0),
-    .acc_bank1  (acc_bank1)
+    .acc_q      (acc_q)
 );
