@@ -6,10 +6,10 @@ TRK_MODEL_DIR    := dv/trk/model
 TRK_MODEL_BUILD  := $(BUILD)/trk_model
 TRK_MODEL_SRCS   := $(TRK_MODEL_DIR)/ga_trk_model.c $(TRK_MODEL_DIR)/ga_trk_siggen.c \
                     $(TRK_MODEL_DIR)/ga_trk_model_dpi.c
-TRK_MODEL_HDR    := $(TRK_MODEL_DIR)/ga_trk_model.h
+TRK_MODEL_HDR    := $(TRK_MODEL_DIR)/ga_trk_model.h sw/include/ga_trk_regs.h
 TRK_MODEL_CC     ?= gcc
 TRK_MODEL_SVDPI   = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
-TRK_MODEL_CFLAGS  = -O2 -std=c99 -Wall -Wextra -I$(TRK_MODEL_DIR) -I$(TRK_MODEL_SVDPI)
+TRK_MODEL_CFLAGS  = -O2 -std=c99 -Wall -Wextra -I$(TRK_MODEL_DIR) -Isw/include -I$(TRK_MODEL_SVDPI)
 
 # Testbenches list $(TRK_MODEL_SRCS) on the verilator command line, or build
 # them into an archive, and add -I$(TRK_MODEL_DIR) for the .svh file.

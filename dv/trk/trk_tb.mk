@@ -17,7 +17,7 @@ TRK_TB_SVA     := $(wildcard dv/trk/sva/*.sv)
 # Model sources come from dv/trk/trk_model.mk, which sorts ahead of this
 # fragment. They are compiled as C with gcc and linked as one archive.
 TRK_TB_MODEL_C := $(filter %.c,$(TRK_MODEL_SRCS))
-TRK_TB_MODEL_H := $(wildcard dv/trk/model/*.h)
+TRK_TB_MODEL_H := $(wildcard dv/trk/model/*.h) sw/include/ga_trk_regs.h
 TRK_TB_MODEL_A := $(TRK_TB_DIR)/model/libga_trk_model_tb.a
 TRK_TB_CC      ?= gcc
 TRK_TB_SVDPI    = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
@@ -37,7 +37,7 @@ $(TRK_TB_MODEL_A): $(TRK_TB_MODEL_C) $(TRK_TB_MODEL_H)
 	@test -n "$(TRK_TB_MODEL_C)" || { echo "trk_tb: TRK_MODEL_SRCS is empty"; exit 1; }
 	rm -f $@
 	for f in $(TRK_TB_MODEL_C); do \
-	  $(TRK_TB_CC) -O2 -std=c99 -Idv/trk/model -I$(TRK_TB_SVDPI) -c $$f \
+	  $(TRK_TB_CC) -O2 -std=c99 -Idv/trk/model -Isw/include -I$(TRK_TB_SVDPI) -c $$f \
 	    -o $(dir $@)$$(basename $${f%.c}).o || exit 1; \
 	done
 	ar rcs $@ $(addprefix $(dir $@),$(notdir $(TRK_TB_MODEL_C:.c=.o)))
@@ -142,3 +142,16 @@ test-trk_perf_lost: $(TRK_TB_BIN)
 # Build step alone, used by the mutant runs
 build-trk_%: $(TRK_TB_BIN)
 	@true
+
+# Cases the other tests leave open. trk_gap_ovr_snap stops at a_queue_held of
+# ga_trk_loop_sva, which has no exception for the entry an overrun withdraws.
+TESTS       += trk_gap_ovr_snap trk_gap_tic_lanes
+TESTS_XFAIL += trk_gap_ovr_snap
+
+.PHONY: test-trk_gap_ovr_snap test-trk_gap_tic_lanes
+
+test-trk_gap_ovr_snap: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_gap_ovr_snap,8801,81)
+
+test-trk_gap_tic_lanes: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_gap_tic_lanes,8802,82)

@@ -818,9 +818,11 @@ static void loop_snap(trk_model *m, int chan, const snap_rec *s)
 
   if (hold_entry(m, ENT_SNAP, chan, 0, 0, NULL, NULL, s))
     return;
+  /* A set cut short by an overrun leaves SEQ odd, and the next set still
+     has to step it to an odd value. */
   if (!m->set_open) {
     m->written  = 0;
-    m->seq      = m->seq + 1;
+    m->seq      = m->seq + ((m->seq & 1u) ? 2u : 1u);
     m->set_open = 1;
   }
   w[0] = (uint32_t)s->epoch;
@@ -1246,7 +1248,8 @@ static void overrun(trk_model *m)
 {
   int c;
 
-  m->halted = 1;
+  m->halted   = 1;
+  m->set_open = 0;
   m->irq_status |= 1u << 5;
   for (c = 0; c < TRK_CHANNELS; c++) {
     trk_chan *ch = &m->ch[c];
@@ -1319,6 +1322,43 @@ static void held_apply(trk_model *m, const held_rec *e)
     loop_set_done(m);
     break;
   }
+}
+
+/* Length of the prefix of the held entries that holds exactly ints INT
+   entries and the SNAP entries of the channels in snaps, or -1. The type of
+   the entry after it goes to next_type (-1 if there is none). */
+int trk_mdl_overrun_prefix(trk_model *m, int ints, uint64_t snaps, int *next_type)
+{
+  const held_rec *e;
+  uint64_t        seen = 0;
+  int             n_int = 0;
+  size_t          i;
+
+  *next_type = -1;
+  if (!m->cut_wait)
+    return -1;
+  for (i = 0; i <= m->held.count; i++) {
+    if (n_int == ints && seen == snaps) {
+      if (i < m->held.count) {
+        e          = (const held_rec *)(m->held.buf + ((m->held.head + i) % m->held.cap) *
+                                                         m->held.elem);
+        *next_type = e->type;
+      }
+      return (int)i;
+    }
+    if (i == m->held.count)
+      break;
+    e = (const held_rec *)(m->held.buf + ((m->held.head + i) % m->held.cap) * m->held.elem);
+    if (e->type == ENT_INT)
+      n_int++;
+    else if (e->type == ENT_SNAP)
+      seen |= 1ull << e->chan;
+    else
+      return -1;
+    if (n_int > ints || (seen & ~snaps))
+      return -1;
+  }
+  return -1;
 }
 
 void trk_mdl_overrun_hold(trk_model *m)
@@ -1703,6 +1743,30 @@ uint32_t trk_mdl_status(trk_model *m, int chan)
 uint32_t trk_mdl_cmd_err(trk_model *m)
 {
   return m->cmd_err;
+}
+
+uint32_t trk_mdl_irq_status(trk_model *m)
+{
+  return m->irq_status;
+}
+
+uint32_t trk_mdl_seq(trk_model *m)
+{
+  return m->seq;
+}
+
+uint64_t trk_mdl_written(trk_model *m)
+{
+  return m->written;
+}
+
+uint32_t trk_mdl_window(trk_model *m, int chan, int word)
+{
+  if (chan < 0 || chan >= TRK_CHANNELS || word < 0 || word > 7)
+    return 0;
+  if ((m->written >> chan) & 1u)
+    return m->window[chan][word];
+  return word == 1 ? (uint32_t)(m->ch[chan].state & 7) << 16 : 0u;
 }
 
 int trk_mdl_blocks(trk_model *m)

@@ -79,14 +79,22 @@ void       trk_mdl_sample(trk_model *m, int fe_i, int fe_q, uint64_t count);
 void       trk_mdl_overrun(trk_model *m);
 void       trk_mdl_overrun_hold(trk_model *m);
 int        trk_mdl_overrun_cut(trk_model *m, int done);
+int        trk_mdl_overrun_prefix(trk_model *m, int ints, uint64_t snaps, int *next_type);
 int        trk_mdl_report_pop(trk_model *m, uint64_t *report);
 int        trk_mdl_words_pop(trk_model *m, int *chan, uint32_t *carr, uint32_t *code);
 int        trk_mdl_set_pop(trk_model *m, uint32_t *seq, uint64_t *written);
 uint32_t   trk_mdl_set_word(trk_model *m, int chan, int word);
 uint32_t   trk_mdl_status(trk_model *m, int chan);
 uint32_t   trk_mdl_cmd_err(trk_model *m);
+uint32_t   trk_mdl_irq_status(trk_model *m);
 int        trk_mdl_blocks(trk_model *m);
 int        trk_mdl_int_pop(trk_model *m, int *chan, int *epoch, double sums[6]);
+
+/* Measurement state now, set complete or not: SEQ, the written vector and a
+   window word as a read returns it */
+uint32_t   trk_mdl_seq(trk_model *m);
+uint64_t   trk_mdl_written(trk_model *m);
+uint32_t   trk_mdl_window(trk_model *m, int chan, int word);
 
 /* Register writes while channels run: save at a quiet point, mark the write
    under test, hand over what the DUT did by the next quiet point, resolve. */

@@ -4,6 +4,7 @@
 #include <stdint.h>
 
 #include "ga_trk_model.h"
+#include "ga_trk_regs.h"
 
 #ifdef __cplusplus
 extern "C" {
@@ -45,6 +46,14 @@ void trk_model_overrun_hold(void *m)
 int trk_model_overrun_cut(void *m, int done)
 {
   return trk_mdl_overrun_cut((trk_model *)m, done);
+}
+
+int trk_model_overrun_prefix(void *m, int ints, unsigned long long snaps, int *next_type)
+{
+  int t = -1, n = trk_mdl_overrun_prefix((trk_model *)m, ints, snaps, &t);
+
+  *next_type = t;
+  return n;
 }
 
 int trk_model_report_pop(void *m, unsigned long long *report)
@@ -96,6 +105,32 @@ unsigned int trk_model_cmd_err(void *m)
 int trk_model_blocks(void *m)
 {
   return trk_mdl_blocks((trk_model *)m);
+}
+
+unsigned int trk_model_irq_status(void *m)
+{
+  return trk_mdl_irq_status((trk_model *)m);
+}
+
+unsigned int trk_model_seq(void *m)
+{
+  return trk_mdl_seq((trk_model *)m);
+}
+
+unsigned long long trk_model_written(void *m)
+{
+  return trk_mdl_written((trk_model *)m);
+}
+
+unsigned int trk_model_window(void *m, int chan, int word)
+{
+  return trk_mdl_window((trk_model *)m, chan, word);
+}
+
+/* ID from the software header, not from the RTL's own constants */
+unsigned int trk_sw_id(void)
+{
+  return GA_TRK_ID_VALUE;
 }
 
 int trk_model_int_pop(void *m, int *chan, int *epoch, double *ie, double *qe, double *ip,

@@ -25,6 +25,12 @@ import "DPI-C" function void    trk_model_overrun(input chandle m);
 // overrun is waiting for its cut.
 import "DPI-C" function void    trk_model_overrun_hold(input chandle m);
 import "DPI-C" function int     trk_model_overrun_cut(input chandle m, input int done);
+// Held entries the DUT processed, from the INT updates it made and the
+// snapshots it wrote: the prefix length for trk_model_overrun_cut and the
+// type of the entry after it (-1 none), or -1 if no prefix fits.
+import "DPI-C" function int     trk_model_overrun_prefix(input chandle m, input int ints,
+                                                         input longint unsigned snaps,
+                                                         output int next_type);
 // Next report made by the loop engine, in order, after RPT_EN and before the
 // FIFO (the testbench applies the FIFO). 1 if there was one.
 import "DPI-C" function int     trk_model_report_pop(input chandle m,
@@ -70,6 +76,17 @@ import "DPI-C" function int unsigned trk_model_set_word(input chandle m, input i
 import "DPI-C" function int unsigned trk_model_status(input chandle m, input int chan);
 import "DPI-C" function int unsigned trk_model_cmd_err(input chandle m);
 import "DPI-C" function int     trk_model_blocks(input chandle m);
+// IRQ_STATUS causes the model keeps (SET, STATE, CMDERR, OVR; RPT and OVF
+// depend on the FIFO, which the testbench applies)
+import "DPI-C" function int unsigned trk_model_irq_status(input chandle m);
+// Measurement state now, complete set or not: SEQ, written vector, and word w
+// of channel c as a read of the window returns it
+import "DPI-C" function int unsigned trk_model_seq(input chandle m);
+import "DPI-C" function longint unsigned trk_model_written(input chandle m);
+import "DPI-C" function int unsigned trk_model_window(input chandle m, input int chan,
+                                                      input int word);
+// GA_TRK_ID_VALUE of sw/include/ga_trk_regs.h
+import "DPI-C" function int unsigned trk_sw_id();
 // Next integration made (any mode), for cross-checks: channel, epoch and the six sums
 // IE QE IP QP IL QL as reals (integers in the bit-exact mode).
 import "DPI-C" function int     trk_model_int_pop(input chandle m, output int chan,

@@ -395,7 +395,7 @@ class trk_tests extends trk_env;
     if (addr >= GA_TRK_R_MEAS && addr < 14'h1600) return K_DYNAMIC;
     case (addr)
       GA_TRK_R_ID: begin
-        reset = GA_TRK_ID;
+        reset = trk_sw_id();
         return K_CONST;
       end
       GA_TRK_R_CTRL: begin

@@ -2,12 +2,345 @@
 // tb_trk_tests_gap.svh : tests of untested tracking bank cases
 // =============================================================================
 
+// Queue state at each overrun. The names are those of the unit handshakes in
+// the design specification (9.1).
+int ovr_count = 0;
+bit ovr_q_valid = 1'b0;
+
+always @(posedge clk) begin
+  if (mon_on && u_dut.buf_ovr) begin
+    ovr_count++;
+    ovr_q_valid = u_dut.corr_q_valid;
+  end
+end
+
 class trk_tests_gap extends trk_tests_mut;
 
   task run(string name);
     case (name)
-      default: super.run(name);
+      "trk_gap_ovr_snap":  test_gap_ovr_snap();
+      "trk_gap_tic_lanes": test_gap_tic_lanes();
+      default:             super.run(name);
     endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Common checks
+  // ---------------------------------------------------------------------------
+  // verilog_format: off
+  localparam integer ENT_SNAP  = 4;
+  localparam [5:0]   IRQ_MODEL = 6'b10_1110;
+  // verilog_format: on
+
+  // SEQ, the written vector and every window word against the model's
+  // measurement state, complete set or not
+  task meas_now(string where);
+    logic [31:0] lo, hi, seq, word;
+    reg_read(GA_TRK_R_SEQ, seq);
+    check_eq({where, " SEQ"}, seq, trk_model_seq(model));
+    reg_read(GA_TRK_R_WRITTEN_LO, lo);
+    reg_read(GA_TRK_R_WRITTEN_HI, hi);
+    check_eq({where, " written vector"}, {hi, lo}, trk_model_written(model));
+    for (int c = 0; c < GA_TRK_CHANNELS; c++)
+      for (int w = 0; w < WORDS; w++) begin
+        reg_read(GA_TRK_R_MEAS + 14'(32 * c + 4 * w), word);
+        check_eq($sformatf("%s channel %0d word %0d", where, c, w), word,
+                 trk_model_window(model, c, w));
+      end
+  endtask
+
+  task irq_now(string where);
+    logic [31:0] value;
+    logic [31:0] enables;
+    reg_read(GA_TRK_R_IRQ_STATUS, value);
+    check_eq({where, " IRQ_STATUS SET, STATE, CMDERR and OVR"}, value[5:0] & IRQ_MODEL,
+             trk_model_irq_status(model) & IRQ_MODEL);
+    reg_read(GA_TRK_R_IRQ_ENABLE, enables);
+    apb_close();
+    @(negedge clk);
+    check_eq({where, " irq"}, irq, |(value[5:0] & enables[5:0]));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // trk_gap_ovr_snap: an overrun in a TIC block with snapshots pending
+  // ---------------------------------------------------------------------------
+  // Every channel starts late in block B, so its second epoch falls in the
+  // last words of block B + 16. There the INT of a slot is still being
+  // updated when the slot's SNAP is offered, and the SNAP waits in the queue.
+  // The first 2,047 samples of the next block come at one per cycle, and the
+  // last one is held for a random time and then until the queue has been
+  // full for SNAP_WAIT cycles, so the overrun falls while an entry, most
+  // likely a SNAP, is pending.
+  // verilog_format: off
+  localparam integer SNAP_WAIT      = 24;
+  localparam integer SNAP_WAIT_MAX  = 4000;
+  localparam integer OVR_TRIES      = 4;
+  // verilog_format: on
+
+  int snap_dropped = 0;
+  int sets_partial = 0;
+
+  // Drives one sample at one per cycle and stops the bus after it
+  task drive_to(longint count);
+    apb_close();
+    fe_mode = FE_RANDOM;
+    fe_duty = 100;
+    while (longint'(fe_next) < count) @(negedge clk);
+    fe_mode = FE_OFF;
+    #(DRIVE_DELAY);
+  endtask
+
+  task ovr_attempt(int attempt);
+    longint      block_b;
+    longint      block_n;
+    longint      tic;
+    logic [31:0] value;
+    logic [31:0] seq_before;
+    logic [31:0] lo, hi;
+    longint unsigned snaps;
+    int          waited = 0;
+    int          run = 0;
+    int          ovr_before;
+    int          prefix;
+    int          next_type;
+    int          held;
+    string       tag = $sformatf("attempt %0d", attempt);
+
+    // 16 prompt reports and 48 state reports fit the FIFO
+    reg_write(GA_TRK_R_RPT_EN_LO, 32'h0000_FFFF);
+    reg_write(GA_TRK_R_RPT_EN_HI, 32'h0);
+    reg_write(GA_TRK_R_IRQ_ENABLE, 32'h22);
+    bank_enable(1'b1);
+    fe_mode = FE_NOMINAL;
+    run_samples(600);
+
+    // a full set in block B + 8, then the TIC of block B + 16
+    block_b = block_ahead();
+    block_n = block_b + 16 * GA_TRK_BLOCK_SMP;
+    for (int c = 0; c < GA_TRK_CHANNELS; c++)
+      cmd_issue(cmd_blind(c, block_b + rng.range(1890, 1967), 0, 0, 1));
+    tic = block_b + 8 * GA_TRK_BLOCK_SMP + rng.range(0, GA_TRK_BLOCK_SMP - 1);
+    tic_arm(tic, 8 * GA_TRK_BLOCK_SMP);
+    run_samples(block_b + 10 * GA_TRK_BLOCK_SMP - longint'(fe_next));
+    checkpoint({tag, " 48 running"});
+    check(sets_checked >= attempt + 1, $sformatf("%s: the set of block B + 8 was not read", tag));
+    reg_write(GA_TRK_R_IRQ_STATUS, 32'h3F);
+
+    // block n is held in the model
+    wait_count(block_n + 1000);
+    service_reports = 1'b0;
+    service_sets = 1'b0;
+    reg_read(GA_TRK_R_SEQ, seq_before);
+    trk_model_overrun_hold(model);
+    words_hold = 1'b1;
+    held_chan.delete();
+    held_words.delete();
+    wait_count(block_n + GA_TRK_BLOCK_SMP);
+
+    // block n + 1 but its last sample
+    ovr_before = ovr_count;
+    drive_to(block_n + 2 * GA_TRK_BLOCK_SMP - 1);
+    wait_cycles(rng.range(0, 1500));
+    while (waited < SNAP_WAIT_MAX && run < SNAP_WAIT) begin
+      @(negedge clk);
+      run = u_dut.corr_q_valid ? run + 1 : 0;
+      waited++;
+    end
+    #(DRIVE_DELAY);
+    drive_to(block_n + 2 * GA_TRK_BLOCK_SMP);
+    wait_cycles(QUIET_CYCLES);
+    check_eq({tag, " overruns"}, ovr_count - ovr_before, 1);
+
+    reg_read(GA_TRK_R_STATUS, value);
+    check_eq({tag, " STATUS after the overrun"}, value[2:0], 3'b011);
+
+    // the processed part of block n: INT updates by their NCO words, SNAPs by
+    // the written vector of a set that has begun
+    reg_read(GA_TRK_R_WRITTEN_LO, lo);
+    reg_read(GA_TRK_R_WRITTEN_HI, hi);
+    reg_read(GA_TRK_R_SEQ, value);
+    snaps = value != seq_before ? {hi, lo} : 64'd0;
+    prefix = trk_model_overrun_prefix(model, held_chan.size(), snaps, next_type);
+    note($sformatf(
+         "%s: overrun after %0d updates and %0d snapshots of block n, queue valid %0d, next type %0d",
+         tag, held_chan.size(), $countones(snaps), ovr_q_valid, next_type));
+    check(prefix >= 0, $sformatf(
+          "%s: %0d updates and snapshots 0x%012h are no prefix of the entries of block n", tag,
+          held_chan.size(), snaps));
+    if (ovr_q_valid && next_type == ENT_SNAP) snap_dropped++;
+    if (snaps != 0) sets_partial++;
+    words_hold = 1'b0;
+    held = trk_model_overrun_cut(model, prefix < 0 ? held_chan.size() : prefix);
+    check(held > prefix, $sformatf("%s: no entry of block n was pending at the overrun", tag));
+    words_pull();
+    foreach (held_chan[i]) begin
+      if (word_q[held_chan[i]].size() == 0)
+        tb_error($sformatf("%s: channel %0d NCO words at the overrun the model did not make", tag,
+                           held_chan[i]));
+      else words_compare(held_chan[i], held_words[i]);
+    end
+
+    // what software sees: the cut set, reports, states and causes
+    meas_now({tag, " after the overrun"});
+    reg_read(GA_TRK_R_SEQ, value);
+    if (snaps != 0) check(value[0], $sformatf("%s: SEQ %0d even with the set cut", tag, value));
+    rpt_pull();
+    check(rpt_expect.size() <= GA_TRK_FIFO_DEPTH, $sformatf(
+          "%s: %0d reports expected after the overrun", tag, rpt_expect.size()));
+    rpt_drain();
+    rpt_pull();
+    check_eq({tag, " reports left after the overrun"}, rpt_expect.size(), 0);
+    rpt_expect.delete();
+    for (int c = 0; c < GA_TRK_CHANNELS; c++)
+      check_eq($sformatf("%s CHAN_STATUS %0d", tag, c), trk_model_status(model, c),
+               {GA_TRK_RS_OVERRUN, 1'b0, GA_TRK_ST_LOST});
+    for (int c = 0; c < GA_TRK_CHANNELS; c++) begin
+      reg_read(GA_TRK_R_CHAN_STS + 14'(4 * c), value);
+      check_eq($sformatf("%s CHAN_STATUS %0d against the model", tag, c), value,
+               trk_model_status(model, c));
+    end
+    irq_now({tag, " after the overrun"});
+    reg_read(GA_TRK_R_IRQ_STATUS, value);
+    check(value[GA_TRK_IRQ_OVR], {tag, ": IRQ_STATUS.OVR not set by the overrun"});
+    check(!value[GA_TRK_IRQ_SET], {tag, ": IRQ_STATUS.SET set by a set that was cut"});
+    words_pull();
+    for (int c = 0; c < GA_TRK_CHANNELS; c++)
+      check_eq($sformatf("%s channel %0d NCO words left", tag, c), word_q[c].size(), 0);
+
+    // restart, with SEQ and the window kept
+    bank_enable(1'b0);
+    reg_write(GA_TRK_R_IRQ_STATUS, 32'h3F);
+    meas_now({tag, " after the restart"});
+    service_reports = 1'b1;
+    service_sets = 1'b1;
+  endtask
+
+  task test_gap_ovr_snap();
+    int attempt = 0;
+
+    cycle_limit = 12_000_000;
+    bring_up(-1);
+    gen_begin(rng.next());
+    meas_all();
+
+    while (attempt < 2 || (snap_dropped == 0 && attempt < OVR_TRIES)) begin
+      ovr_attempt(attempt);
+      attempt++;
+    end
+
+    // a complete set after the cut one
+    reg_write(GA_TRK_R_RPT_EN_LO, 32'hFFFF_FFFF);
+    reg_write(GA_TRK_R_RPT_EN_HI, 32'h0000_FFFF);
+    bank_enable(1'b1);
+    fe_mode = FE_NOMINAL;
+    run_samples(600);
+    for (int c = 0; c < GA_TRK_CHANNELS; c += 3) cmd_issue(cmd_blind(c, lead_count(), 0, 0, 1));
+    tic_arm(lead_count() + 3000, 0);
+    run_ms(3.0);
+    checkpoint("set after the cut");
+    meas_now("set after the cut");
+
+    note($sformatf("%0d overruns, %0d with a partial set, %0d with a SNAP in the queue", attempt,
+                   sets_partial, snap_dropped));
+    check(sets_partial > 0, "c_trk_set_cut: no overrun left a partial set");
+    check(snap_dropped > 0, "c_trk_snap_dropped: no overrun met a SNAP in the queue");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // trk_gap_tic_lanes: every epoch and a TIC in lane 14, then lane 15
+  // ---------------------------------------------------------------------------
+  // With a TIC period of 8 blocks less 15 samples the second TIC is in lane
+  // 15 of the word before. Channels 0 to 15 start about 1 ms before the first
+  // TIC, so their first two epochs share the TIC word. Channels 0 and 1 have
+  // the nominal code word and fraction 0, so their epochs fall exactly on the
+  // first and the second TIC sample. Channels 16 to 31 run on signals.
+  // verilog_format: off
+  localparam integer LANE_PERIOD = 8 * 2048 - 15;
+  localparam integer LOAD_LIMIT  = 8192;
+  localparam integer LOAD_SLOTS  = 48 * 128;
+  // verilog_format: on
+
+  // LOAD cleared while the TIC block fills and read once its processing is
+  // over, which ends about 1,900 samples into the next block
+  task load_window(longint block_start, string where, output int block_cycles);
+    logic [31:0] value;
+    wait_count(block_start + 1000);
+    reg_write(GA_TRK_R_LOAD, 32'd0);
+    wait_count(block_start + 2 * GA_TRK_BLOCK_SMP + 100);
+    reg_read(GA_TRK_R_LOAD, value);
+    set_poll();
+    block_cycles = int'(value[15:0]);
+    note($sformatf("%s: LOAD.BLOCK %0d LOAD.UPDATE %0d", where, value[15:0], value[23:16]));
+    check(value[15:0] < 16'(LOAD_LIMIT), $sformatf(
+          "%s: LOAD.BLOCK %0d not under 8,192", where, value[15:0]));
+    check(value[15:0] >= 16'(LOAD_SLOTS), $sformatf(
+          "%s: LOAD.BLOCK %0d below 48 slots of 128 words", where, value[15:0]));
+    check(value[23:16] <= 8'd128, $sformatf("%s: LOAD.UPDATE %0d above 128", where,
+                                            value[23:16]));
+  endtask
+
+  task test_gap_tic_lanes();
+    longint        block_b;
+    longint        tic;
+    longint        target    [GA_TRK_CHANNELS];
+    real           doppler   [GA_TRK_CHANNELS];
+    int            sig_of    [GA_TRK_CHANNELS];
+    longint        sample;
+    int            word;
+    int            load_14;
+    int            load_15;
+    logic   [31:0] value;
+
+    cycle_limit = 4_000_000;
+    bring_up(-1);
+    meas_all();
+    gen_begin(rng.next());
+    bank_enable(1'b1);
+    fe_mode = FE_NOMINAL;
+    run_samples(600);
+
+    block_b = block_ahead();
+    word = rng.range(4, 120);
+    tic = block_b + 8 * GA_TRK_BLOCK_SMP + 16 * word + 14;
+    for (int c = 0; c < GA_TRK_CHANNELS; c++) begin
+      doppler[c] = random_doppler(4500.0);
+      target[c] = c == 0 ? tic - SMP_PER_MS : c == 1 ? tic - SMP_PER_MS + 1 :
+          c < 16 ? tic - SMP_PER_MS - (c - 1) : block_b + rng.range(80, 1967);
+      sig_of[c] = -1;
+    end
+    for (int c = 16; c < 32; c++)
+      sig_of[c] = add_signal(c - 15, 45.0, doppler[c], code_phase_for(doppler[c], target[c]));
+    note($sformatf("starts in the block at 0x%0h, TIC at 0x%0h (word %0d, lane 14)", block_b, tic,
+                   word));
+
+    tic_arm(tic, LANE_PERIOD);
+    for (int c = 0; c < GA_TRK_CHANNELS; c++) begin
+      if (sig_of[c] >= 0) begin
+        start_on_signal(c, sig_of[c], target[c] - 8, random_doppler(30.0), 0.0, 0, 0, 0, 1,
+                        sample);
+        check(sample >= block_b && sample < block_b + GA_TRK_BLOCK_SMP, $sformatf(
+              "channel %0d start 0x%0h outside the block at 0x%0h", c, sample, block_b));
+      end else begin
+        cmd_t cmd = cmd_blind(c, target[c], 0, 0, 1);
+        cmd.carr = carrier_word(IF_HZ + doppler[c]);
+        cmd.code = c < 2 ? GA_TRK_CODE_NOM : code_word(doppler[c]);
+        cmd.frac = c < 2 ? 32'd0 : rng.next() % cmd.code;
+        cmd_issue(cmd);
+      end
+    end
+
+    load_window(block_b + 8 * GA_TRK_BLOCK_SMP, "TIC in lane 14", load_14);
+    check(sets_checked >= 1, "the set with the TIC in lane 14 was not read");
+    load_window(block_b + 16 * GA_TRK_BLOCK_SMP, "TIC in lane 15", load_15);
+    check(sets_checked >= 2, "the set with the TIC in lane 15 was not read");
+    reg_read(GA_TRK_R_STATUS, value);
+    check(!value[1], "bank halted at the nominal rate");
+    checkpoint("both TIC blocks");
+
+    // every channel in both sets, the TIC-word channels as the model places them
+    check_eq("written vector of the lane 15 set", set_model_written, {48{1'b1}});
+    note($sformatf("worst LOAD.BLOCK with the TIC in lane 14 %0d, in lane 15 %0d", load_14,
+                   load_15));
   endtask
 
 endclass
