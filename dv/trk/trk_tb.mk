@@ -145,13 +145,16 @@ build-trk_%: $(TRK_TB_BIN)
 
 # Cases the other tests leave open. trk_gap_ovr_snap stops at a_queue_held of
 # ga_trk_loop_sva, which has no exception for the entry an overrun withdraws.
-TESTS       += trk_gap_ovr_snap trk_gap_tic_lanes
+TESTS       += trk_gap_ovr_snap trk_gap_tic_lanes trk_gap_win_cmd
 TESTS_XFAIL += trk_gap_ovr_snap
 
-.PHONY: test-trk_gap_ovr_snap test-trk_gap_tic_lanes
+.PHONY: test-trk_gap_ovr_snap test-trk_gap_tic_lanes test-trk_gap_win_cmd
 
 test-trk_gap_ovr_snap: $(TRK_TB_BIN)
 	$(call trk_tb_run,trk_gap_ovr_snap,8801,81)
 
 test-trk_gap_tic_lanes: $(TRK_TB_BIN)
 	$(call trk_tb_run,trk_gap_tic_lanes,8802,82)
+
+test-trk_gap_win_cmd: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_gap_win_cmd,8803,83)

@@ -172,7 +172,7 @@ struct trk_model {
   long        blk_int[4];
   uint64_t    blk_first[4];
   trk_timing *timing;
-  int         mark;
+  int         mark, near_next;
   int         trig_kind, trig_block, trig_last_block, trig_done, trig_bad;
   long        trig_int;
   uint32_t    trig_addr, trig_data;
@@ -1805,7 +1805,9 @@ void trk_mdl_trace(trk_model *m, int chan, trk_trace_fn fn, void *ctx)
    TIC check of the block that ended with the last sample. The testbench saves
    the model at a quiet point and marks the write under test. At the next quiet
    point it hands over what the DUT did, every allowed placement of the write
-   is replayed from the saved state, and one of them must match exactly. */
+   is replayed from the saved state, and one of them must match exactly.
+   Commands in the window are replayed at their writes. A START within 200
+   cycles of an IF_WORD or COEF write is replayed with either value. */
 enum { TIMED_NONE = 0, TIMED_UPDATE, TIMED_BLOCK };
 
 /* A COEF write is applied within 200 cycles, so within 200 samples at most */
@@ -1823,11 +1825,11 @@ struct trk_timing {
   rec_event *ev;
   size_t     n, cap;
 
-  /* write under test */
+  /* write under test, its old value, and the command next to it */
   int      kind, marked, block_free, last_block, next_block;
   size_t   at;
-  long     k_lo, k_hi;
-  uint32_t addr, data;
+  long     k_lo, k_hi, near_at;
+  uint32_t addr, data, old;
 
   /* what the DUT did */
   words_rec *words;
@@ -1860,6 +1862,17 @@ static int timed_reg(uint32_t addr)
 {
   return addr == TRK_R_IF_WORD || addr == TRK_R_RPT_EN_LO || addr == TRK_R_RPT_EN_HI ||
          addr == TRK_R_TIC_HI || (addr >= TRK_R_COEF && addr < TRK_R_COEF + 0x80);
+}
+
+/* The register a command reads when the loop engine takes it: IF_WORD and
+   the COEF words (a START takes the spacing of its pull-in set). */
+static uint32_t *cmd_target(trk_model *m, uint32_t addr)
+{
+  if (addr == TRK_R_IF_WORD)
+    return &m->if_word;
+  if (addr >= TRK_R_COEF && addr < TRK_R_COEF + 0x80)
+    return &m->coef[(addr - TRK_R_COEF) >> 5][(addr >> 2) & 7u];
+  return NULL;
 }
 
 static void timing_release(trk_timing *t)
@@ -1929,6 +1942,7 @@ static void timed_mark(trk_model *m, trk_timing *t, uint32_t addr, uint32_t data
   t->at     = t->n - 1;
   t->addr   = addr;
   t->data   = data;
+  t->old    = cmd_target(m, addr) ? *cmd_target(m, addr) : 0u;
 
   nb = cur;
   if (last_count >= 0 && m->last_accepted > last_count && m->fill == 0 && cur > first)
@@ -1983,6 +1997,10 @@ int trk_mdl_write(trk_model *m, uint32_t addr, uint32_t data, int64_t last_count
       m->mark = 0;
       timed_mark(m, t, a, data, last_count);
     }
+    if (m->near_next && a == TRK_R_CMD) {
+      m->near_next = 0;
+      t->near_at   = (long)(t->n - 1);
+    }
   }
   return write_reg(m, addr, data, last_count);
 }
@@ -2005,13 +2023,20 @@ void trk_mdl_save(trk_model *m)
   fifo_init(&t->base.sets, sizeof(set_rec));
   fifo_init(&t->base.ints, sizeof(int_rec));
   fifo_init(&t->base.held, sizeof(held_rec));
-  m->timing = t;
-  m->mark   = 0;
+  t->near_at   = -1;
+  m->timing    = t;
+  m->mark      = 0;
+  m->near_next = 0;
 }
 
 void trk_mdl_mark(trk_model *m)
 {
   m->mark = 1;
+}
+
+void trk_mdl_near(trk_model *m)
+{
+  m->near_next = 1;
 }
 
 /* -----------------------------------------------------------------------------
@@ -2067,7 +2092,32 @@ void trk_mdl_seen_set_word(trk_model *m, int chan, int word, uint32_t value)
 /* -----------------------------------------------------------------------------
  * Replay and choice
  * ----------------------------------------------------------------------------- */
-static trk_model *replay(const trk_timing *t, long k, int block)
+/* A command sees the write under test in the order of the two writes, and
+   the command within 200 cycles of it sees either value (interface
+   datasheet 3.4). The register is set for the command alone, because the
+   updates take the write at their own placement. */
+static void replay_cmd(trk_model *r, const trk_timing *t, const rec_event *e, size_t i,
+                       int swap)
+{
+  uint32_t *p = cmd_target(r, t->addr);
+  uint32_t  keep;
+  int       see_new;
+
+  if (!p) {
+    write_reg(r, e->addr, e->data, -1);
+    return;
+  }
+  keep    = *p;
+  see_new = (t->at < i) != (swap && (long)i == t->near_at);
+  if (see_new)
+    write_reg(r, t->addr, t->data, -1);
+  else
+    *p = t->old;
+  write_reg(r, e->addr, e->data, -1);
+  *p = keep;
+}
+
+static trk_model *replay(const trk_timing *t, long k, int block, int swap)
 {
   trk_model *r = (trk_model *)malloc(sizeof(*r));
   size_t     i;
@@ -2095,6 +2145,8 @@ static trk_model *replay(const trk_timing *t, long k, int block)
     const rec_event *e = &t->ev[i];
     if (!e->write) {
       trk_mdl_sample(r, e->fe_i, e->fe_q, e->count);
+    } else if (t->marked && e->addr == TRK_R_CMD) {
+      replay_cmd(r, t, e, i, swap);
     } else if (!t->marked || i != t->at) {
       write_reg(r, e->addr, e->data, -1);
     } else if (!r->trig_done) {
@@ -2260,7 +2312,7 @@ int trk_mdl_resolve(trk_model *m, int *tried, int *matched)
   trk_model  *keep = NULL, *natural = NULL;
   char        why[256] = "", natural_why[256] = "";
   long        k, k_first, k_last;
-  int         b, b_first, b_last, chosen = -1, index = 0;
+  int         b, b_first, b_last, v, v_last, chosen = -1, index = 0;
 
   *tried   = 0;
   *matched = 0;
@@ -2280,34 +2332,37 @@ int trk_mdl_resolve(trk_model *m, int *tried, int *matched)
     b_last  = t->next_block;
   }
 
+  v_last = t->marked && t->near_at >= 0 ? 1 : 0;
+
   for (k = k_first; k <= k_last; k++)
-    for (b = b_first; b <= b_last; b++) {
-      trk_model *r = replay(t, k, b);
-      int        is_natural, ok;
-      if (r->trig_bad) {
-        replay_free(r);
-        continue;
-      }
-      is_natural = t->kind == TIMED_BLOCK ? b == t->next_block : k == t->k_hi;
-      ok         = replay_check(t, r, why, sizeof(why));
-      (*tried)++;
-      if (ok) {
-        (*matched)++;
-        if (!keep) {
-          keep   = r;
-          chosen = index;
-          r      = NULL;
+    for (b = b_first; b <= b_last; b++)
+      for (v = 0; v <= v_last; v++) {
+        trk_model *r = replay(t, k, b, v);
+        int        is_natural, ok;
+        if (r->trig_bad) {
+          replay_free(r);
+          continue;
         }
+        is_natural = v == 0 && (t->kind == TIMED_BLOCK ? b == t->next_block : k == t->k_hi);
+        ok         = replay_check(t, r, why, sizeof(why));
+        (*tried)++;
+        if (ok) {
+          (*matched)++;
+          if (!keep) {
+            keep   = r;
+            chosen = index;
+            r      = NULL;
+          }
+        }
+        if (r && is_natural && !natural) {
+          natural = r;
+          memcpy(natural_why, why, sizeof(why));
+          r = NULL;
+        }
+        if (r)
+          replay_free(r);
+        index++;
       }
-      if (r && is_natural && !natural) {
-        natural = r;
-        memcpy(natural_why, why, sizeof(why));
-        r = NULL;
-      }
-      if (r)
-        replay_free(r);
-      index++;
-    }
 
   if (keep) {
     snprintf(timing_note, sizeof(timing_note),

@@ -100,6 +100,7 @@ uint32_t   trk_mdl_window(trk_model *m, int chan, int word);
    under test, hand over what the DUT did by the next quiet point, resolve. */
 void        trk_mdl_save(trk_model *m);
 void        trk_mdl_mark(trk_model *m);
+void        trk_mdl_near(trk_model *m);
 void        trk_mdl_seen_words(trk_model *m, int chan, uint32_t carr, uint32_t code);
 void        trk_mdl_seen_report(trk_model *m, uint64_t report_word);
 void        trk_mdl_seen_status(trk_model *m, int chan, uint32_t value);

@@ -163,6 +163,11 @@ void trk_model_mark(void *m)
   trk_mdl_mark((trk_model *)m);
 }
 
+void trk_model_near(void *m)
+{
+  trk_mdl_near((trk_model *)m);
+}
+
 void trk_model_seen_words(void *m, int chan, unsigned int carr, unsigned int code)
 {
   trk_mdl_seen_words((trk_model *)m, chan, carr, code);

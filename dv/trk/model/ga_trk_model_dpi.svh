@@ -48,6 +48,9 @@ import "DPI-C" function int     trk_model_words_pop(input chandle m, output int 
 // matches, and returns the number of matches.
 import "DPI-C" function void    trk_model_save(input chandle m);
 import "DPI-C" function void    trk_model_mark(input chandle m);
+// The next CMD write is within 200 cycles of the marked write, so a START it
+// issues may see the marked IF_WORD or COEF value or the one before it.
+import "DPI-C" function void    trk_model_near(input chandle m);
 import "DPI-C" function void    trk_model_seen_words(input chandle m, input int chan,
                                                      input int unsigned carr,
                                                      input int unsigned code);

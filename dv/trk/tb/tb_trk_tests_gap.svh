@@ -20,6 +20,7 @@ class trk_tests_gap extends trk_tests_mut;
     case (name)
       "trk_gap_ovr_snap":  test_gap_ovr_snap();
       "trk_gap_tic_lanes": test_gap_tic_lanes();
+      "trk_gap_win_cmd":   test_gap_win_cmd();
       default:             super.run(name);
     endcase
   endtask
@@ -341,6 +342,140 @@ class trk_tests_gap extends trk_tests_mut;
     check_eq("written vector of the lane 15 set", set_model_written, {48{1'b1}});
     note($sformatf("worst LOAD.BLOCK with the TIC in lane 14 %0d, in lane 15 %0d", load_14,
                    load_15));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // trk_gap_win_cmd: commands inside register-write windows
+  // ---------------------------------------------------------------------------
+  // Channels 0 to 15 run on signals with sets 0 and 1. A START is issued
+  // within 200 cycles before or after an IF_WORD write, and after a COEF write
+  // of the spacing of its own pull-in set, which no running channel uses. Each
+  // window runs until the started channel's first update is written, because
+  // only that update shows which value the START took. Further commands are
+  // issued in the lead and the tail of an IF_WORD window.
+  // verilog_format: off
+  localparam integer NEAR_CYCLES = 200;
+  localparam integer NEAR_GAP    = 120;
+  // verilog_format: on
+
+  int near_checked = 0;
+
+  // The marked write and a START of chan, in the given order, with gap idle
+  // cycles between the two completions
+  task near_start(int chan, int pull, bit write_first, logic [13:0] addr, logic [31:0] data,
+                  output longint start);
+    cmd_t   c = cmd_blind(chan, lead_count(), 0, pull, 1);
+    bit     err;
+    longint write_cycle;
+    longint cmd_cycle;
+    int     gap = rng.range(0, NEAR_GAP);
+
+    cmd_stage(c);
+    if (write_first) begin
+      timed_write(addr, data);
+      write_cycle = cycle;
+      wait_cycles(gap);
+      trk_model_near(model);
+      cmd_write(c.op, c.chan, err);
+      cmd_cycle = cycle;
+    end else begin
+      trk_model_near(model);
+      cmd_write(c.op, c.chan, err);
+      cmd_cycle = cycle;
+      wait_cycles(gap);
+      timed_write(addr, data);
+      write_cycle = cycle;
+    end
+    check(!err, $sformatf("START of channel %0d refused", chan));
+    note($sformatf("START of channel %0d %0d cycles %s the write of 0x%04h", chan,
+                   write_first ? cmd_cycle - write_cycle : write_cycle - cmd_cycle,
+                   write_first ? "after" : "before", addr));
+    check((write_first ? cmd_cycle - write_cycle : write_cycle - cmd_cycle) < NEAR_CYCLES,
+          $sformatf("START of channel %0d not within 200 cycles of the write", chan));
+    start = c.sample;
+    near_checked++;
+  endtask
+
+  task near_tail(longint start);
+    run_samples(start + SMP_PER_MS + 3 * GA_TRK_BLOCK_SMP - longint'(fe_next));
+  endtask
+
+  task test_gap_win_cmd();
+    int     sig[16];
+    longint sample;
+    longint start;
+    coef_t  k;
+    cmd_t   c;
+
+    cycle_limit = 8_000_000;
+    bring_up(-1);
+    meas_all();
+    gen_begin(rng.next());
+    for (int i = 0; i < 16; i++)
+      sig[i] = add_signal(i + 1, rng.uniform(45.0, 49.0), random_doppler(4500.0),
+                          rng.uniform(0.0, 1023.0));
+    bank_enable(1'b1);
+    fe_mode = FE_NOMINAL;
+    run_samples(500);
+    for (int i = 0; i < 16; i++)
+      start_on_signal(i, sig[i], lead_count(), random_doppler(50.0), rng.uniform(-0.15, 0.15), 0,
+                      0, 0, 1, sample);
+    tic_arm(lead_count() + 2000, 3 * SMP_PER_MS + 9);
+    run_ms(5.0);
+
+    // IF_WORD, then a START
+    window_begin("before IF_WORD and START");
+    window_lead();
+    near_start(40, 0, 1'b1, GA_TRK_R_IF_WORD, carrier_word(IF_HZ + 2000.0), start);
+    near_tail(start);
+    window_end("IF_WORD then START");
+
+    // a START, then IF_WORD back
+    window_begin("before START and IF_WORD");
+    window_lead();
+    near_start(41, 0, 1'b0, GA_TRK_R_IF_WORD, carrier_word(IF_HZ), start);
+    near_tail(start);
+    window_end("START then IF_WORD");
+
+    // the spacing of set 2, next to a START that pulls in with it
+    k = coef_example(2);
+    k.spacing = 10;
+    window_begin("before COEF and START");
+    window_lead();
+    near_start(42, 2, 1'b1, GA_TRK_R_COEF + 14'(64 + 12), coef_word(k, 3), start);
+    near_tail(start);
+    window_end("COEF spacing then START");
+    k.spacing = 14;
+    window_begin("before START and COEF");
+    window_lead();
+    near_start(43, 2, 1'b0, GA_TRK_R_COEF + 14'(64 + 12), coef_word(k, 3), start);
+    near_tail(start);
+    window_end("START then COEF spacing");
+
+    // CONFIG and STOP acting about where the write falls, a START and a
+    // CONFIG well after it
+    window_begin("before IF_WORD with commands");
+    c = cmd_plain(GA_TRK_OP_CONFIG, 3, lead_count() + rng.range(0, 2047));
+    c.len = 1;
+    cmd_issue(c);
+    cmd_issue(cmd_plain(GA_TRK_OP_STOP, 5, lead_count() + rng.range(0, 2047)));
+    window_lead();
+    timed_write(GA_TRK_R_IF_WORD, carrier_word(IF_HZ - 1500.0));
+    wait_cycles(NEAR_CYCLES + rng.range(50, 500));
+    c = cmd_blind(44, lead_count(), 0, 0, 1);
+    cmd_issue(c);
+    start = c.sample;
+    c = cmd_plain(GA_TRK_OP_CONFIG, 7, lead_count() + rng.range(0, 2047));
+    c.pull = 2;
+    c.track = 3;
+    cmd_issue(c);
+    near_tail(start);
+    window_end("IF_WORD with commands");
+
+    run_ms(3.0);
+    checkpoint("after the windows");
+    check_eq("windows checked", windows_checked, 5);
+    check_eq("STARTs next to a write", near_checked, 4);
   endtask
 
 endclass
