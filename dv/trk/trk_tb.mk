@@ -145,10 +145,11 @@ build-trk_%: $(TRK_TB_BIN)
 
 # Cases the other tests leave open. trk_gap_ovr_snap stops at a_queue_held of
 # ga_trk_loop_sva, which has no exception for the entry an overrun withdraws.
-TESTS       += trk_gap_ovr_snap trk_gap_tic_lanes trk_gap_win_cmd
+TESTS       += trk_gap_ovr_snap trk_gap_tic_lanes trk_gap_win_cmd trk_gap_tic_limits trk_gap_drop
 TESTS_XFAIL += trk_gap_ovr_snap
 
-.PHONY: test-trk_gap_ovr_snap test-trk_gap_tic_lanes test-trk_gap_win_cmd
+.PHONY: test-trk_gap_ovr_snap test-trk_gap_tic_lanes test-trk_gap_win_cmd \
+        test-trk_gap_tic_limits test-trk_gap_drop
 
 test-trk_gap_ovr_snap: $(TRK_TB_BIN)
 	$(call trk_tb_run,trk_gap_ovr_snap,8801,81)
@@ -158,3 +159,9 @@ test-trk_gap_tic_lanes: $(TRK_TB_BIN)
 
 test-trk_gap_win_cmd: $(TRK_TB_BIN)
 	$(call trk_tb_run,trk_gap_win_cmd,8803,83)
+
+test-trk_gap_tic_limits: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_gap_tic_limits,8804,84)
+
+test-trk_gap_drop: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_gap_drop,8805,85)

@@ -1324,6 +1324,26 @@ static void held_apply(trk_model *m, const held_rec *e)
   }
 }
 
+/* The held entries of the block cut by a bank clear instead of an overrun:
+   the first done are processed and the rest dropped, and the bank runs on
+   until the clear. Returns the number held, or -1 if none are held. */
+int trk_mdl_hold_cut(trk_model *m, int done)
+{
+  held_rec e;
+  int      n = 0;
+
+  if (!m->holding)
+    return -1;
+  m->holding  = 0;
+  m->hold_req = 0;
+  while (fifo_pop(&m->held, &e)) {
+    if (n < done)
+      held_apply(m, &e);
+    n++;
+  }
+  return n;
+}
+
 /* Length of the prefix of the held entries that holds exactly ints INT
    entries and the SNAP entries of the channels in snaps, or -1. The type of
    the entry after it goes to next_type (-1 if there is none). */

@@ -48,6 +48,11 @@ int trk_model_overrun_cut(void *m, int done)
   return trk_mdl_overrun_cut((trk_model *)m, done);
 }
 
+int trk_model_hold_cut(void *m, int done)
+{
+  return trk_mdl_hold_cut((trk_model *)m, done);
+}
+
 int trk_model_overrun_prefix(void *m, int ints, unsigned long long snaps, int *next_type)
 {
   int t = -1, n = trk_mdl_overrun_prefix((trk_model *)m, ints, snaps, &t);

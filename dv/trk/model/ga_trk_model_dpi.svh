@@ -25,6 +25,10 @@ import "DPI-C" function void    trk_model_overrun(input chandle m);
 // overrun is waiting for its cut.
 import "DPI-C" function void    trk_model_overrun_hold(input chandle m);
 import "DPI-C" function int     trk_model_overrun_cut(input chandle m, input int done);
+// The entries held by trk_model_overrun_hold cut by a bank clear instead:
+// the first done are processed, the rest dropped, and no overrun follows.
+// Returns the number held, or -1 if none are held.
+import "DPI-C" function int     trk_model_hold_cut(input chandle m, input int done);
 // Held entries the DUT processed, from the INT updates it made and the
 // snapshots it wrote: the prefix length for trk_model_overrun_cut and the
 // type of the entry after it (-1 none), or -1 if no prefix fits.

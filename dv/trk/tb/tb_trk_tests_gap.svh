@@ -14,6 +14,25 @@ always @(posedge clk) begin
   end
 end
 
+// Command port and loop engine at each bank clear, by the same names
+int clear_count = 0;
+bit clear_cmd_valid = 1'b0;
+bit clear_busy = 1'b0;
+bit enable_last = 1'b0;
+bit cmd_valid_last = 1'b0;
+bit busy_last = 1'b0;
+
+always @(posedge clk) begin
+  if (mon_on && enable_last && !u_dut.regs_enable) begin
+    clear_count++;
+    clear_cmd_valid = cmd_valid_last;
+    clear_busy = busy_last;
+  end
+  enable_last = u_dut.regs_enable;
+  cmd_valid_last = u_dut.regs_cmd_valid;
+  busy_last = u_dut.loop_busy;
+end
+
 class trk_tests_gap extends trk_tests_mut;
 
   task run(string name);
@@ -21,6 +40,8 @@ class trk_tests_gap extends trk_tests_mut;
       "trk_gap_ovr_snap":  test_gap_ovr_snap();
       "trk_gap_tic_lanes": test_gap_tic_lanes();
       "trk_gap_win_cmd":   test_gap_win_cmd();
+      "trk_gap_tic_limits": test_gap_tic_limits();
+      "trk_gap_drop":      test_gap_drop();
       default:             super.run(name);
     endcase
   endtask
@@ -476,6 +497,279 @@ class trk_tests_gap extends trk_tests_mut;
     checkpoint("after the windows");
     check_eq("windows checked", windows_checked, 5);
     check_eq("STARTs next to a write", near_checked, 4);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // trk_gap_tic_limits: TIC_PERIOD 2,048 and TICs armed in the past
+  // ---------------------------------------------------------------------------
+  // A TIC is re-armed only with the bus stopped, so the DUT has processed
+  // every complete block and no block can check either TIC.
+  task tic_rearm(longint count, int unsigned period);
+    quiesce();
+    tic_arm(count, period);
+    resume();
+  endtask
+
+  task seq_same(string where, logic [31:0] seq_old);
+    logic [31:0] seq;
+    reg_read(GA_TRK_R_SEQ, seq);
+    check_eq({where, " SEQ"}, seq, seq_old);
+    check_eq({where, " model SEQ"}, trk_model_seq(model), seq_old);
+  endtask
+
+  task test_gap_tic_limits();
+    longint        block_b;
+    logic   [31:0] value;
+    logic   [31:0] seq;
+    int            sets_before;
+
+    cycle_limit = 6_000_000;
+    bring_up(-1);
+    meas_all();
+    gen_begin(rng.next());
+    bank_enable(1'b1);
+    fe_mode = FE_NOMINAL;
+    run_samples(600);
+    block_b = block_ahead();
+    start_in_block(0, GA_TRK_CHANNELS - 1, block_b);
+    run_samples(block_b + GA_TRK_BLOCK_SMP - longint'(fe_next));
+    checkpoint("48 started");
+
+    // A set in every block, 48 snapshots each. Eight channels are read, so
+    // that a read fits between two sets.
+    sets_before = sets_checked;
+    meas_chans.delete();
+    for (int i = 0; i < 8; i++) meas_chans.push_back(6 * i + rng.range(0, 5));
+    tic_rearm(lead_count(), GA_TRK_BLOCK_SMP);
+    reg_write(GA_TRK_R_LOAD, 32'd0);
+    run_samples(12 * GA_TRK_BLOCK_SMP);
+    reg_read(GA_TRK_R_LOAD, value);
+    note($sformatf("TIC every block: LOAD.BLOCK %0d LOAD.UPDATE %0d, %0d sets read, %0d torn",
+                   value[15:0], value[23:16], sets_checked - sets_before, sets_torn));
+    check(value[15:0] < 16'(LOAD_LIMIT), $sformatf(
+          "TIC every block: LOAD.BLOCK %0d not under 8,192", value[15:0]));
+    reg_read(GA_TRK_R_STATUS, value);
+    check(!value[1], "bank halted with a TIC in every block");
+    checkpoint("TIC every block");
+    meas_all();
+    check(sets_checked - sets_before >= 3, $sformatf(
+          "only %0d sets read with a TIC in every block", sets_checked - sets_before));
+    check(trk_model_seq(model) >= 2 * 8, $sformatf("model SEQ %0d after 12 TIC blocks",
+                                                   trk_model_seq(model)));
+
+    // one shot in a processed block: skipped, no set
+    tic_rearm(longint'(fe_next) - 3 * GA_TRK_BLOCK_SMP - rng.range(0, 2047), 0);
+    reg_read(GA_TRK_R_SEQ, seq);
+    run_samples(6 * GA_TRK_BLOCK_SMP);
+    checkpoint("one-shot TIC in the past");
+    seq_same("one-shot TIC in the past", seq);
+
+    // period 2,048 from a processed block: one step per block, so it never
+    // reaches a block
+    tic_rearm(longint'(fe_next) - 3 * GA_TRK_BLOCK_SMP - rng.range(0, 2047), GA_TRK_BLOCK_SMP);
+    reg_read(GA_TRK_R_SEQ, seq);
+    run_samples(8 * GA_TRK_BLOCK_SMP);
+    checkpoint("periodic TIC of 2,048 in the past");
+    seq_same("periodic TIC of 2,048 in the past", seq);
+
+    // a longer period catches up one step per block, then makes sets
+    sets_before = sets_checked;
+    tic_rearm(longint'(fe_next) - 5 * GA_TRK_BLOCK_SMP - rng.range(0, 2047),
+              3 * GA_TRK_BLOCK_SMP + 100);
+    reg_read(GA_TRK_R_SEQ, seq);
+    run_samples(4 * GA_TRK_BLOCK_SMP);
+    checkpoint("periodic TIC catching up");
+    reg_read(GA_TRK_R_SEQ, value);
+    note($sformatf("catching up: SEQ %0d to %0d", seq, value));
+    run_samples(16 * GA_TRK_BLOCK_SMP);
+    checkpoint("periodic TIC caught up");
+    check(sets_checked - sets_before >= 2, $sformatf(
+          "only %0d sets read after the TIC caught up", sets_checked - sets_before));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // trk_gap_drop: commands dropped by LOST and by a bank clear
+  // ---------------------------------------------------------------------------
+  // Set 3 fails the power test on every integration, so its channels go
+  // LOST after LOST_N integrations with a CONFIG and a STOP still
+  // outstanding. Then 40 channels end their integrations in one block, and
+  // CTRL.ENABLE is cleared while a CONFIG waits for the update in progress.
+  // The model holds that block's entries and processes those the DUT
+  // finished before the clear.
+  // verilog_format: off
+  localparam integer DROP_LOST_N = 12;
+  localparam integer DROP_TRIES  = 3;
+  // verilog_format: on
+
+  task wait_update_start(output bit seen);
+    int waited = 0;
+    apb_close();
+    seen = 1'b0;
+    while (!seen && waited < 4 * GA_TRK_BLOCK_SMP) begin
+      @(negedge clk);
+      seen = u_dut.loop_busy && !busy_last;
+      waited++;
+    end
+    #(DRIVE_DELAY);
+  endtask
+
+  task drop_on_clear(int attempt);
+    longint      block_b;
+    longint      tic;
+    logic [31:0] value;
+    logic [31:0] cmd_err;
+    cmd_t        c;
+    bit          err;
+    bit          seen;
+    int          done;
+    int          held;
+    int          clears;
+    string       tag = $sformatf("clear %0d", attempt);
+
+    reg_write(GA_TRK_R_RPT_EN_LO, 32'h0000_FFFF);
+    reg_write(GA_TRK_R_RPT_EN_HI, 32'h0);
+    bank_enable(1'b1);
+    fe_mode = FE_NOMINAL;
+    run_samples(600);
+    block_b = block_ahead();
+    start_in_block(0, 39, block_b);
+    tic = block_b + 12 * GA_TRK_BLOCK_SMP + rng.range(0, 2047);
+    tic_arm(tic, 0);
+    run_samples(block_b + 2 * GA_TRK_BLOCK_SMP - longint'(fe_next));
+    checkpoint({tag, " 40 running"});
+
+    // block B + 8 holds every first integration
+    c = cmd_plain(GA_TRK_OP_CONFIG, rng.range(0, 39), block_b + 11 * GA_TRK_BLOCK_SMP);
+    c.len = 1;
+    cmd_stage(c);
+    wait_count(block_b + 8 * GA_TRK_BLOCK_SMP + 1000);
+    service_reports = 1'b0;
+    service_sets = 1'b0;
+    trk_model_overrun_hold(model);
+    words_hold = 1'b1;
+    held_chan.delete();
+    held_words.delete();
+    wait_count(block_b + 9 * GA_TRK_BLOCK_SMP + 2);
+    repeat (rng.range(0, 6)) wait_update_start(seen);
+    wait_update_start(seen);
+    check(seen, {tag, ": no update started in the block"});
+
+    // CMD, then CTRL at once, while the update runs
+    clears = clear_count;
+    apb_idle_max = 0;
+    cmd_write(c.op, c.chan, err);
+    check(!err, {tag, ": CONFIG refused at the write"});
+    done = held_chan.size();
+    held = trk_model_hold_cut(model, done);
+    bank_enable(1'b0);
+    apb_idle_max = 3;
+    wait_cycles(300);
+    note($sformatf("%s: cleared after %0d of %0d updates, command pending %0d, update running %0d",
+                   tag, done, held, clear_cmd_valid, clear_busy));
+    check_eq({tag, " bank clears"}, clear_count - clears, 1);
+    check_eq({tag, " updates finished after the cut"}, held_chan.size(), done);
+    check(held > done, {tag, ": no entry was held at the clear"});
+    words_hold = 1'b0;
+    words_pull();
+    foreach (held_chan[i]) begin
+      if (word_q[held_chan[i]].size() == 0)
+        tb_error($sformatf("%s: channel %0d NCO words the model did not make", tag,
+                           held_chan[i]));
+      else words_compare(held_chan[i], held_words[i]);
+    end
+    if (clear_cmd_valid && clear_busy) drop_cleared++;
+
+    // cleared: no report of the clear, every channel IDLE, the CONFIG gone
+    rpt_drain();
+    rpt_pull();
+    check_eq({tag, " reports left after the clear"}, rpt_expect.size(), 0);
+    rpt_expect.delete();
+    reg_read(GA_TRK_R_STATUS, value);
+    check_eq({tag, " STATUS after the clear"}, value[2:0], 3'b000);
+    for (int ch = 0; ch < GA_TRK_CHANNELS; ch++)
+      chan_expect({tag, " after the clear"}, ch, 32'd0);
+    reg_read(GA_TRK_R_CMD_ERR, cmd_err);
+    check_eq({tag, " CMD_ERR after the clear"}, cmd_err, trk_model_cmd_err(model));
+    irq_now({tag, " after the clear"});
+
+    // enabled again: no stale command, no set at the disarmed TIC
+    service_reports = 1'b1;
+    service_sets = 1'b1;
+    bank_enable(1'b1);
+    wait_cycles(300);
+    reg_read(GA_TRK_R_STATUS, value);
+    check_eq({tag, " STATUS after the enable"}, value[2:0], 3'b001);
+    reg_read(GA_TRK_R_CMD_ERR, value);
+    check_eq({tag, " CMD_ERR after the enable"}, value, cmd_err);
+    for (int ch = 0; ch < GA_TRK_CHANNELS; ch += 4)
+      cmd_issue(cmd_blind(ch, lead_count(), 0, 0, 1));
+    if (tic > longint'(fe_next)) run_samples(tic - longint'(fe_next) + 3 * GA_TRK_BLOCK_SMP);
+    checkpoint({tag, " after the enable"});
+    quiesce();
+    bank_enable(1'b0);
+    resume();
+  endtask
+
+  int drop_cleared = 0;
+
+  task test_gap_drop();
+    int     chan_cfg = 20;
+    int     chan_stop = 21;
+    longint s0;
+    longint s1;
+    cmd_t   c;
+    coef_t  k;
+    int     attempt = 0;
+
+    cycle_limit = 8_000_000;
+    bring_up(-1);
+    meas_all();
+    gen_begin(rng.next());
+    k = coef_example(1);
+    k.lost_n = DROP_LOST_N;
+    k.pwr_thr = 65535;
+    coef_write(3, k);
+    reg_write(GA_TRK_R_IRQ_ENABLE, 32'h3F);
+    bank_enable(1'b1);
+    fe_mode = FE_NOMINAL;
+    run_samples(600);
+
+    // LOST (WEAK) with a CONFIG and a STOP outstanding
+    c = cmd_blind(chan_cfg, lead_count(), 0, 3, 3);
+    cmd_issue(c);
+    s0 = c.sample;
+    c = cmd_blind(chan_stop, lead_count(), 0, 3, 3);
+    cmd_issue(c);
+    s1 = c.sample;
+    run_samples(s1 + 2 * GA_TRK_BLOCK_SMP - longint'(fe_next));
+    c = cmd_plain(GA_TRK_OP_CONFIG, chan_cfg, s0 + (DROP_LOST_N + 8) * SMP_PER_MS);
+    c.len = 1;
+    cmd_issue(c);
+    cmd_issue(cmd_plain(GA_TRK_OP_STOP, chan_stop, s1 + (DROP_LOST_N + 8) * SMP_PER_MS));
+    run_samples(300);
+    chan_expect("CONFIG outstanding", chan_cfg, status_word(GA_TRK_ST_PULL_IN, GA_TRK_RS_NONE,
+                                                             1'b1));
+    chan_expect("STOP outstanding", chan_stop, status_word(GA_TRK_ST_PULL_IN, GA_TRK_RS_NONE, 1'b1));
+    reg_write(GA_TRK_R_CMD_ERR, 32'h0F);
+    run_samples(s1 + (DROP_LOST_N + 12) * SMP_PER_MS - longint'(fe_next));
+    checkpoint("LOST with commands outstanding");
+    chan_expect("LOST with a CONFIG outstanding", chan_cfg,
+                status_word(GA_TRK_ST_LOST, GA_TRK_RS_WEAK, 1'b0));
+    chan_expect("LOST with a STOP outstanding", chan_stop,
+                status_word(GA_TRK_ST_LOST, GA_TRK_RS_WEAK, 1'b0));
+    cmd_err_expect("LOST with commands outstanding", 0, 4'b0000);
+
+    // CTRL.ENABLE cleared while a CONFIG waits for the loop engine
+    quiesce();
+    bank_enable(1'b0);
+    resume();
+    while (attempt < DROP_TRIES) begin
+      drop_on_clear(attempt);
+      attempt++;
+    end
+    note($sformatf("%0d clears, %0d with the CONFIG waiting behind an update", attempt,
+                   drop_cleared));
+    check(drop_cleared > 0, "c_trk_cmd_dropped_by_clear: no clear met a waiting command");
   endtask
 
 endclass
