@@ -761,6 +761,35 @@ trk_traffic           48 channels running while IF_WORD is moved and moved
                       later, an unused set is rewritten and selected by
                       CONFIG at a sample count, and a TIC is armed over a
                       pending one-shot and a pending periodic TIC
+trk_gap_ovr_snap      48 channels with a TIC in the block that overruns, the
+                      last sample of the next block held until a SNAP waits
+                      in the queue, in two overruns. SEQ, the written vector
+                      and the window of the cut set, IRQ_STATUS, the state
+                      reports and the NCO words against the model, then the
+                      next set after the restart. Expected to fail, because
+                      a_queue_held of ga_trk_loop_sva has no exception for
+                      the entry that an overrun withdraws
+trk_gap_tic_lanes     every first and every second integration of 48
+                      channels in one block, with the TIC in lane 14 and then
+                      in lane 15 of a word that 16 epochs share, one epoch
+                      on each TIC sample, and LOAD.BLOCK of both blocks
+                      under 8,192
+trk_gap_win_cmd       a START within 200 cycles before and after an IF_WORD
+                      write and a write of the SPACING of its own pull-in
+                      set, each window run until the started channel's first
+                      update, and a CONFIG, a STOP and a START issued in the
+                      lead and the tail of an IF_WORD window
+trk_gap_tic_limits    TIC_PERIOD 2,048 with 48 channels, a set in every block
+                      and LOAD.BLOCK under 8,192, then a one-shot TIC and a
+                      TIC of period 2,048 armed in processed blocks (no set),
+                      and a longer period that catches up and makes sets
+trk_gap_drop          a CONFIG and a STOP outstanding when their channels go
+                      LOST (WEAK), dropped without an error, then three
+                      clears of CTRL.ENABLE while a CONFIG waits behind an
+                      update. The updates finished before the clear against
+                      the model, every channel IDLE without a report, no
+                      command taken after the enable and no set at the TIC
+                      that the clear disarmed
 ====================  ========================================================
 
 Every command of these tests is issued at least 4,096 samples ahead of
@@ -769,13 +798,16 @@ bank must agree exactly. Commands in the window where either outcome is
 allowed, overrun and reset in mid-traffic are tested in 8.3, and the
 performance runs are given in 8.4.
 
-trk_traffic checks each write under test in a window. The model is saved
-at a quiet point, the bank's NCO word pairs are collected instead of
-compared and no report or set is read until the next quiet point. Every
-placement of the write that interface datasheet 3.4 allows is then
-replayed from the saved state, and the bank must match one of them in
-every word pair, report, CHAN_STATUS, CMD_ERR and measurement set. Writes
-of sets that no channel uses are checked as ordinary writes.
+trk_traffic and trk_gap_win_cmd check each write under test in a window.
+The model is saved at a quiet point, the bank's NCO word pairs are
+collected instead of compared and no report or set is read until the next
+quiet point. Every placement of the write that interface datasheet 3.4
+allows is then replayed from the saved state, and the bank must match one
+of them in every word pair, report, CHAN_STATUS, CMD_ERR and measurement
+set. A command in the window takes IF_WORD and the COEF words in the order
+of its own write and the write under test, except a START within 200
+cycles of that write, which is replayed with either value. trk_traffic
+checks writes of sets that no channel uses as ordinary writes.
 
 8.3 Errors, limits and reset
 ----------------------------

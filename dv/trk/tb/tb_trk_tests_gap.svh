@@ -639,7 +639,7 @@ class trk_tests_gap extends trk_tests_mut;
     checkpoint({tag, " 40 running"});
 
     // block B + 8 holds every first integration
-    c = cmd_plain(GA_TRK_OP_CONFIG, rng.range(0, 39), block_b + 11 * GA_TRK_BLOCK_SMP);
+    c = cmd_plain(GA_TRK_OP_CONFIG, rng.range(0, 39), block_b + 13 * GA_TRK_BLOCK_SMP);
     c.len = 1;
     cmd_stage(c);
     wait_count(block_b + 8 * GA_TRK_BLOCK_SMP + 1000);
@@ -659,6 +659,7 @@ class trk_tests_gap extends trk_tests_mut;
     apb_idle_max = 0;
     cmd_write(c.op, c.chan, err);
     check(!err, {tag, ": CONFIG refused at the write"});
+    check(c.sample >= cmd_write_lc + CMD_LEAD, {tag, ": CONFIG not in time"});
     done = held_chan.size();
     held = trk_model_hold_cut(model, done);
     bank_enable(1'b0);
