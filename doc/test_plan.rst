@@ -779,10 +779,12 @@ trk_gap_win_cmd       a START within 200 cycles before and after an IF_WORD
                       set, each window run until the started channel's first
                       update, and a CONFIG, a STOP and a START issued in the
                       lead and the tail of an IF_WORD window
-trk_gap_tic_limits    TIC_PERIOD 2,048 with 48 channels, a set in every block
-                      and LOAD.BLOCK under 8,192, then a one-shot TIC and a
-                      TIC of period 2,048 armed in processed blocks (no set),
-                      and a longer period that catches up and makes sets
+trk_gap_tic_limits    a TIC written with the bank disabled (no set), TIC_PERIOD
+                      2,048 with 48 channels, a set in every block and
+                      LOAD.BLOCK under 8,192, then a one-shot TIC and a TIC
+                      of period 2,048 armed in processed blocks (no set), a
+                      longer period that catches up and makes sets, and a
+                      set with no snapshot (SEQ steps by two)
 trk_gap_drop          a CONFIG and a STOP outstanding when their channels go
                       LOST (WEAK), dropped without an error, then three
                       clears of CTRL.ENABLE while a CONFIG waits behind an

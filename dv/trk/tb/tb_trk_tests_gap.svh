@@ -527,6 +527,9 @@ class trk_tests_gap extends trk_tests_mut;
     bring_up(-1);
     meas_all();
     gen_begin(rng.next());
+
+    // TIC_HI written with the bank disabled does not arm
+    tic_arm(longint'(fe_next) + 3000, 0);
     bank_enable(1'b1);
     fe_mode = FE_NOMINAL;
     run_samples(600);
@@ -534,6 +537,7 @@ class trk_tests_gap extends trk_tests_mut;
     start_in_block(0, GA_TRK_CHANNELS - 1, block_b);
     run_samples(block_b + GA_TRK_BLOCK_SMP - longint'(fe_next));
     checkpoint("48 started");
+    seq_same("TIC written while disabled", 32'd0);
 
     // A set in every block, 48 snapshots each. Eight channels are read, so
     // that a read fits between two sets.
@@ -585,6 +589,19 @@ class trk_tests_gap extends trk_tests_mut;
     checkpoint("periodic TIC caught up");
     check(sets_checked - sets_before >= 2, $sformatf(
           "only %0d sets read after the TIC caught up", sets_checked - sets_before));
+
+    // a set with no snapshot
+    for (int c = 0; c < GA_TRK_CHANNELS; c++)
+      cmd_issue(cmd_plain(GA_TRK_OP_STOP, c, lead_count() + rng.range(0, 2047)));
+    run_samples(CMD_LEAD + CMD_MARGIN + 4 * GA_TRK_BLOCK_SMP);
+    tic_rearm(lead_count(), 0);
+    checkpoint("all stopped");
+    reg_read(GA_TRK_R_SEQ, seq);
+    run_samples(CMD_LEAD + CMD_MARGIN + 3 * GA_TRK_BLOCK_SMP);
+    checkpoint("empty set");
+    reg_read(GA_TRK_R_SEQ, value);
+    check_eq("SEQ after a set with no snapshot", value, seq + 2);
+    check_eq("written vector of a set with no snapshot", set_model_written, 0);
   endtask
 
   // ---------------------------------------------------------------------------
