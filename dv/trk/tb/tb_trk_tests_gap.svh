@@ -37,12 +37,12 @@ class trk_tests_gap extends trk_tests_mut;
 
   task run(string name);
     case (name)
-      "trk_gap_ovr_snap":  test_gap_ovr_snap();
-      "trk_gap_tic_lanes": test_gap_tic_lanes();
-      "trk_gap_win_cmd":   test_gap_win_cmd();
+      "trk_gap_ovr_snap":   test_gap_ovr_snap();
+      "trk_gap_tic_lanes":  test_gap_tic_lanes();
+      "trk_gap_win_cmd":    test_gap_win_cmd();
       "trk_gap_tic_limits": test_gap_tic_limits();
-      "trk_gap_drop":      test_gap_drop();
-      default:             super.run(name);
+      "trk_gap_drop":       test_gap_drop();
+      default:              super.run(name);
     endcase
   endtask
 
@@ -102,7 +102,7 @@ class trk_tests_gap extends trk_tests_mut;
   int snap_dropped = 0;
   int sets_partial = 0;
 
-  // Drives one sample at one per cycle and stops the bus after it
+  // Samples at one per cycle up to count, then the bus stops
   task drive_to(longint count);
     apb_close();
     fe_mode = FE_RANDOM;
