@@ -763,28 +763,29 @@ trk_traffic           48 channels running while IF_WORD is moved and moved
                       pending one-shot and a pending periodic TIC
 trk_gap_ovr_snap      48 channels with a TIC in the block that overruns, the
                       last sample of the next block held until a SNAP waits
-                      in the queue, in two overruns. SEQ, the written vector
-                      and the window of the cut set, IRQ_STATUS, the state
-                      reports and the NCO words against the model, then the
-                      next set after the restart. Expected to fail, because
-                      a_queue_held of ga_trk_loop_sva has no exception for
-                      the entry that an overrun withdraws
-trk_gap_tic_lanes     every first and every second integration of 48
-                      channels in one block, with the TIC in lane 14 and then
-                      in lane 15 of a word that 16 epochs share, one epoch
-                      on each TIC sample, and LOAD.BLOCK of both blocks
-                      under 8,192
+                      in the queue, in at least two overruns. SEQ, the
+                      written vector and the window of the cut set,
+                      IRQ_STATUS, the state reports and the NCO words against
+                      the model, then the next set after the restart.
+                      Expected to fail, because a_queue_held of
+                      ga_trk_loop_sva has no exception for the entry that an
+                      overrun withdraws
+trk_gap_tic_lanes     the first integrations of 48 channels in one block and
+                      the second in another, with the TIC in lane 14 of the
+                      first and in lane 15 of the second, in a word that up
+                      to 16 epochs share, one epoch on each TIC sample, and
+                      LOAD.BLOCK of both blocks under 8,192
 trk_gap_win_cmd       a START within 200 cycles before and after an IF_WORD
                       write and a write of the SPACING of its own pull-in
                       set, each window run until the started channel's first
                       update, and a CONFIG, a STOP and a START issued in the
                       lead and the tail of an IF_WORD window
-trk_gap_tic_limits    a TIC written with the bank disabled (no set), TIC_PERIOD
-                      2,048 with 48 channels, a set in every block and
-                      LOAD.BLOCK under 8,192, then a one-shot TIC and a TIC
-                      of period 2,048 armed in processed blocks (no set), a
-                      longer period that catches up and makes sets, and a
-                      set with no snapshot (SEQ steps by two)
+trk_gap_tic_limits    a TIC written with the bank disabled (no set),
+                      TIC_PERIOD 2,048 with 48 channels (a set in every
+                      block, LOAD.BLOCK under 8,192), a one-shot TIC and a
+                      TIC of period 2,048 armed in processed blocks (no
+                      set), a longer period that catches up and makes sets,
+                      and a set with no snapshot (SEQ steps by two)
 trk_gap_drop          a CONFIG and a STOP outstanding when their channels go
                       LOST (WEAK), dropped without an error, then three
                       clears of CTRL.ENABLE while a CONFIG waits behind an
