@@ -793,6 +793,11 @@ trk_gap_drop          a CONFIG and a STOP outstanding when their channels go
                       the model, every channel IDLE without a report, no
                       command taken after the enable and no set at the TIC
                       that the clear disarmed
+trk_gap_coef_wait     COEF writes and reads of a set that no channel uses,
+                      with no idle cycle, while the loop engine works through
+                      48 integrations and a TIC of one block. Every word
+                      read back and the wait states of every COEF access
+                      within 210
 ====================  ========================================================
 
 Every command of these tests is issued at least 4,096 samples ahead of

@@ -145,11 +145,12 @@ build-trk_%: $(TRK_TB_BIN)
 
 # Cases the other tests leave open. trk_gap_ovr_snap stops at a_queue_held of
 # ga_trk_loop_sva, which has no exception for the entry an overrun withdraws.
-TESTS       += trk_gap_ovr_snap trk_gap_tic_lanes trk_gap_win_cmd trk_gap_tic_limits trk_gap_drop
+TESTS       += trk_gap_ovr_snap trk_gap_tic_lanes trk_gap_win_cmd trk_gap_tic_limits trk_gap_drop \
+               trk_gap_coef_wait
 TESTS_XFAIL += trk_gap_ovr_snap
 
 .PHONY: test-trk_gap_ovr_snap test-trk_gap_tic_lanes test-trk_gap_win_cmd \
-        test-trk_gap_tic_limits test-trk_gap_drop
+        test-trk_gap_tic_limits test-trk_gap_drop test-trk_gap_coef_wait
 
 test-trk_gap_ovr_snap: $(TRK_TB_BIN)
 	$(call trk_tb_run,trk_gap_ovr_snap,8801,81)
@@ -165,3 +166,6 @@ test-trk_gap_tic_limits: $(TRK_TB_BIN)
 
 test-trk_gap_drop: $(TRK_TB_BIN)
 	$(call trk_tb_run,trk_gap_drop,8805,85)
+
+test-trk_gap_coef_wait: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_gap_coef_wait,8806,86)

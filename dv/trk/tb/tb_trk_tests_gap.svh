@@ -33,6 +33,19 @@ always @(posedge clk) begin
   busy_last = u_dut.loop_busy;
 end
 
+// Wait states of COEF accesses
+int coef_wait_run = 0;
+int coef_wait_max[2] = '{0, 0};
+
+always @(negedge clk) begin
+  if (psel && penable && paddr >= GA_TRK_R_COEF && paddr < 14'h180) begin
+    if (pready) begin
+      if (coef_wait_run > coef_wait_max[pwrite]) coef_wait_max[pwrite] = coef_wait_run;
+      coef_wait_run = 0;
+    end else coef_wait_run++;
+  end else coef_wait_run = 0;
+end
+
 class trk_tests_gap extends trk_tests_mut;
 
   task run(string name);
@@ -42,6 +55,7 @@ class trk_tests_gap extends trk_tests_mut;
       "trk_gap_win_cmd":    test_gap_win_cmd();
       "trk_gap_tic_limits": test_gap_tic_limits();
       "trk_gap_drop":       test_gap_drop();
+      "trk_gap_coef_wait":  test_gap_coef_wait();
       default:              super.run(name);
     endcase
   endtask
@@ -788,6 +802,71 @@ class trk_tests_gap extends trk_tests_mut;
     note($sformatf("%0d clears, %0d with the CONFIG waiting behind an update", attempt,
                    drop_cleared));
     check(drop_cleared > 0, "c_trk_cmd_dropped_by_clear: no clear met a waiting command");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // trk_gap_coef_wait: COEF accesses while every update of a block runs
+  // ---------------------------------------------------------------------------
+  // 48 channels end their integrations in one block that also holds a TIC.
+  // While the loop engine works through it, set 3, which no channel uses, is
+  // written once or twice and read back with no idle cycle, so the second
+  // write and the read wait for the write before them to be applied between
+  // two updates.
+  localparam integer COEF_WAIT_LIMIT = 210;
+
+  task test_gap_coef_wait();
+    longint        block_b;
+    longint        stop_at;
+    logic   [31:0] shadow_coef[8];
+    logic   [31:0] data;
+    logic   [31:0] seen;
+    coef_t         k = coef_example(3);
+    int            word;
+    int            pairs = 0;
+
+    cycle_limit = 3_000_000;
+    bring_up(-1);
+    meas_all();
+    gen_begin(rng.next());
+    for (int w = 0; w < WORDS; w++) shadow_coef[w] = coef_word(k, w);
+    bank_enable(1'b1);
+    fe_mode = FE_NOMINAL;
+    run_samples(600);
+    block_b = block_ahead();
+    start_in_block(0, GA_TRK_CHANNELS - 1, block_b);
+    tic_arm(block_b + 8 * GA_TRK_BLOCK_SMP + rng.range(0, 2047), 0);
+    run_samples(block_b + 2 * GA_TRK_BLOCK_SMP - longint'(fe_next));
+    checkpoint("48 started");
+    coef_wait_max = '{0, 0};
+
+    // write and read back through the block with every first integration
+    wait_count(block_b + 9 * GA_TRK_BLOCK_SMP + 2);
+    apb_idle_max = 0;
+    stop_at = cycle + 4 * GA_TRK_BLOCK_SMP;
+    while (cycle < stop_at) begin
+      repeat (rng.range(1, 2)) begin
+        word = rng.range(0, 6);
+        data = rng.next();
+        if (word == 3) data[20:16] = 5'(rng.range(2, 16));
+        reg_write(GA_TRK_R_COEF + 14'(96 + 4 * word), data);
+        shadow_coef[word] = data & (word == 3 ? 32'h711F_FFFF : word == 4 ? 32'h3FFF_FFFF :
+                                    word == 5 ? 32'hFFFF_FF1F : word == 6 ? 32'h0000_FFFF :
+                                    32'hFFFF_FFFF);
+      end
+      word = rng.range(0, 6);
+      reg_read(GA_TRK_R_COEF + 14'(96 + 4 * word), seen);
+      check_eq($sformatf("COEF set 3 word %0d read back", word), seen, shadow_coef[word]);
+      pairs++;
+    end
+    apb_idle_max = 3;
+    note($sformatf("%0d COEF rounds, most wait states: write %0d, read %0d", pairs,
+                   coef_wait_max[1], coef_wait_max[0]));
+    check(coef_wait_max[0] <= COEF_WAIT_LIMIT && coef_wait_max[1] <= COEF_WAIT_LIMIT,
+          "a COEF access above 210 wait states");
+    check(coef_wait_max[0] > 2, "no COEF read waited for a write");
+    check(coef_wait_max[1] > 0, "no COEF write waited for the one before it");
+    run_ms(2.0);
+    checkpoint("after the COEF accesses");
   endtask
 
 endclass
