@@ -766,10 +766,7 @@ trk_gap_ovr_snap      48 channels with a TIC in the block that overruns, the
                       in the queue, in at least two overruns. SEQ, the
                       written vector and the window of the cut set,
                       IRQ_STATUS, the state reports and the NCO words against
-                      the model, then the next set after the restart.
-                      Expected to fail, because a_queue_held of
-                      ga_trk_loop_sva has no exception for the entry that an
-                      overrun withdraws
+                      the model, then the next set after the restart
 trk_gap_tic_lanes     the first integrations of 48 channels in one block and
                       the second in another, with the TIC in lane 14 of the
                       first and in lane 15 of the second, in a word that up
@@ -828,7 +825,134 @@ the model, as the tests of 8.2 do, and checks its own outcome as listed.
 Each runs in ``make test-<name>`` on the seed given and takes between 3 s
 and 70 s of wall time.
 
-================  ====  =============================================
+================  ====  ====================================================
+test              seed  checks
+================  ====  ====================================================
+trk_err_cmd       6601  CMD with the bank disabled, every CMD field out of
+                        range and both code word limits (``pslverr``,
+                        REJECT), pairs of CMD writes with no gap while the
+                        loop engine works through 40 integrations (CMD_BUSY,
+                        ``pslverr``, REJECT), START of a running channel and
+                        CONFIG of an idle one (STATE), DR-T1 (a second
+                        command refused with OUTSTANDING, the first acting
+                        at its sample), COEF SPACING and TIC_PERIOD out of
+                        range (``pslverr``, nothing written, no error bit),
+                        the unmapped words at every range edge with the bank
+                        running
+trk_err_window    6602  DR-T2 and lateness, for channel 0 and channel 47
+                        with 46 channels running between them: samples at
+                        a + 4,096 (in time), a - 4,097 (too late), a - 4,096
+                        and a + 4,095, the first sample of the block being
+                        filled and the one before it (either outcome), a
+                        START and a CONFIG too late on an idle and on a
+                        running channel, and for channel 0 a write just
+                        after a handover with the sample in the block handed
+                        over. Each outcome is checked against the windows,
+                        and the window where either outcome is allowed must
+                        give both.
+trk_err_overrun   6603  48 channels with their integrations in one block,
+                        the next block driven at one sample per cycle:
+                        overrun with queue entries pending, the processed
+                        entries and the dropped ones, every channel LOST
+                        (OVERRUN) with its report in channel order,
+                        STATUS.HALTED, IRQ_STATUS.OVR and ``irq``, CMD
+                        refused while halted, then a restart
+trk_err_fifo      6604  the report FIFO left unread for 30 ms (RPT_COUNT 64,
+                        DROP_COUNT, OVF), DR-T4: a channel gone LOST (WEAK)
+                        between TICs with its state report dropped, read
+                        as unwritten with state LOST, idle channels read as
+                        zero
+trk_err_sat       6605  an all-zero bus (every sample code 0) on 1 ms and
+                        20 ms channels with no saturated sum, then one
+                        noiseless signal at 95 dB-Hz whose samples all have
+                        the magnitude bit set: saturated sums in 20 ms
+                        integrations aligned to the navigation bits, and a
+                        bit edge in the middle of every integration of a
+                        channel whose bit phase is 10 ms off
+trk_err_seq       6606  DR-T3 and real time: 48 channels at the nominal rate
+                        with every first epoch and a TIC in one block, a read
+                        of SEQ, the whole window and SEQ across the rewrite
+                        (SEQ odd or changed), SEQ and WRITTEN_HI polled
+                        until SEQ is even (WRITTEN_HI bit 15 set by then),
+                        LOAD.BLOCK from 6,144 to 8,191, LOAD.UPDATE at most
+                        128, no halt
+trk_err_reset     6607  ``rst_n`` asserted alone between clock edges with 48
+                        channels running, 47 reports pending and the bus
+                        running: ``pready`` and ``irq`` low for 40 cycles
+                        with an access held open, then a write and a sample
+                        in the first cycle after the release (the write with
+                        no wait state, the sample ignored), every register,
+                        the FIFO and the window at their reset values, and
+                        48 channels run again against a fresh model
+================  ====  ====================================================
+
+The environment of every tracking bank test gained two checks with these
+tests. The first states the update rule from the ports and the model. Each
+NCO word pair the model makes for the integrations of a block must be
+written by the bank before the model completes the block after next,
+because the next block cannot be processed until it is written and the
+block after it would otherwise be an overrun. The second accepts a CMD
+write refused with ``pslverr`` as a CMD_BUSY refusal only within 200
+cycles after the last CMD that was taken (interface datasheet, 5.1), and
+hands it to the model as a command the model also refuses.
+
+The model decides a block when its last sample arrives, while the bank
+processes it during the next block. An overrun therefore needs the model
+to hold the queue entries of the block before it (``trk_model_overrun_hold``)
+and to process only as many of them as the bank did
+(``trk_model_overrun_cut``). trk_err_overrun counts the bank's control row
+writes of that block and gives the count to the model, which is exact when
+every held entry is an integration that writes its row, as in that test.
+
+For the window tests the write is placed so that the bank and the model
+judge the command against the same block. The write falls about 150
+samples before the end of a block, after the last slot of the previous
+block has read its rows, or for channel 0 just after a handover. A write
+between a handover and the read of channel 47's rows, with a sample in
+the block handed over, can be judged against either block by the bank but
+against the later one by the model, so it is not issued.
+
+These tests have the limits below.
+
+* A CMD refusal is taken as CMD_BUSY from its timing alone. STATUS.CMD_BUSY
+  is read as set in trk_err_cmd, but not on the cycle of each refusal.
+* A sample in reset or in the first cycle after it is ignored by the
+  specification whatever the bank does, because reset clears CTRL.ENABLE.
+  trk_err_reset would see such a sample only if it survived into block 0
+  after the enable.
+* The overrun cut is counted from control row writes, so an overrun block
+  with a command or an integration that ends in LOST among its entries is
+  not modelled exactly. trk_err_overrun has none. A snapshot withdrawn by
+  an overrun is covered by trk_gap_ovr_snap (section 8.2).
+* The write for channel 47 between a handover and the read of its rows,
+  with the sample in the block handed over, is not issued (see above).
+
+The outcomes below are counted by the tests themselves. A test fails when
+its point is not reached, with the point's name in the error.
+
+==========================  ===============  ==================================
+point                       test             reached when
+==========================  ===============  ==================================
+c_trk_cmd_busy              trk_err_cmd      a CMD write refused while the
+                                             previous command is with the loop
+                                             engine, and STATUS.CMD_BUSY read
+                                             as set
+c_trk_either_in_time        trk_err_window   a command in the window where
+                                             either outcome is allowed acts
+c_trk_either_late           trk_err_window   a command in that window is too
+                                             late
+c_trk_overrun_pending       trk_err_overrun  an overrun with at least one
+                                             queue entry dropped
+c_trk_state_report_dropped  trk_err_fifo     a LOST report beyond the 64th
+                                             kept report
+c_trk_acc_saturated         trk_err_sat      an integration with a sum at
+                                             -2^23 or 2^23 - 1
+c_trk_bit_edge_inside       trk_err_sat      a skewed 20 ms integration with
+                                             under a quarter of the largest
+                                             aligned prompt power
+c_trk_seq_odd               trk_err_seq      SEQ read odd during a set
+==========================  ===============  ==================================
+
 The deliberate test bugs of the bank are the rows of
 ``dv/mutants/mutants_trk.tsv``, run by ``make mutants-trk`` against
 trk_edges, trk_late, trk_regs, trk_multi and trk_single in that order,

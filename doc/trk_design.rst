@@ -670,8 +670,9 @@ block read          corr_rd_req and corr_rd_addr in cycle t. buf_rd_gnt in
 control read        corr_ctl_req and corr_ctl_addr in cycle t. loop_ctl_gnt
                     in the same cycle says whether the read was made, and a
                     granted read returns loop_ctl_rdata in cycle t + 1.
-queue               corr_q_valid with its fields, held until loop_q_ready.
-                    An entry moves in a cycle with both high. loop_q_ready
+queue               corr_q_valid with its fields, held until loop_q_ready,
+                    an overrun (buf_ovr) or a bank clear, which withdraw
+                    it. An entry moves in a cycle with both high. loop_q_ready
                     does not depend on corr_q_valid. The loop engine reads
                     the fields of the offered entry until it takes it.
 command             regs_cmd_valid with its fields, held until a cycle with

@@ -538,7 +538,10 @@ and the set is complete once the last slot of the block has been
 processed. With a nonzero TIC_PERIOD the TIC then steps by the period,
 and with a zero period it is disarmed. A TIC that lies in a block already
 processed when it is armed is skipped: at the next block it steps once by
-the period, or is disarmed, and no set is made for it.
+the period, or is disarmed, and no set is made for it. A periodic TIC that
+lies further behind steps once per block until it catches up, and with a
+period of one block (2,048) it never does, so software arms the TIC ahead
+of the current count.
 
 7.2 Channel words
 -----------------
@@ -574,8 +577,15 @@ SEQ guards the measurement set as a sequence lock. When the first snapshot
 of a set is written, the written vector is cleared and SEQ steps to an
 odd value. When the set is complete SEQ steps to the next even value and
 IRQ_STATUS.SET is set. A set with no snapshot clears the written vector
-and steps SEQ by two at once. Software accepts the words it read only if
-SEQ read the same even value before and after them.
+and steps SEQ at once to the next even value above it. Software accepts
+the words it read only if SEQ read the same even value before and after
+them.
+
+A set cut short by an overrun or by clearing CTRL.ENABLE is never
+completed. SEQ stays odd, IRQ_STATUS.SET is not set, and the written
+vector shows the snapshots written before the cut. The first snapshot of
+the next set clears the written vector and steps SEQ by two to the next
+odd value.
 
 8 Interrupt
 ===========

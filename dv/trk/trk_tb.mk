@@ -143,11 +143,9 @@ test-trk_perf_lost: $(TRK_TB_BIN)
 build-trk_%: $(TRK_TB_BIN)
 	@true
 
-# Cases the other tests leave open. trk_gap_ovr_snap stops at a_queue_held of
-# ga_trk_loop_sva, which has no exception for the entry an overrun withdraws.
+# Cases the other tests leave open
 TESTS       += trk_gap_ovr_snap trk_gap_tic_lanes trk_gap_win_cmd trk_gap_tic_limits trk_gap_drop \
                trk_gap_coef_wait
-TESTS_XFAIL += trk_gap_ovr_snap
 
 .PHONY: test-trk_gap_ovr_snap test-trk_gap_tic_lanes test-trk_gap_win_cmd \
         test-trk_gap_tic_limits test-trk_gap_drop test-trk_gap_coef_wait

@@ -85,7 +85,7 @@
 
 #define GA_TRK_ID_BLOCK               0x4754u
 #define GA_TRK_ID_MAJOR               1u
-#define GA_TRK_ID_MINOR               0u
+#define GA_TRK_ID_MINOR               1u
 
 /* -----------------------------------------------------------------------------
  * CTRL and STATUS fields

@@ -848,7 +848,7 @@ static void loop_set_done(trk_model *m)
     m->set_open = 0;
   } else {
     m->written = 0;
-    m->seq     = m->seq + 2;
+    m->seq     = (m->seq | 1u) + 1u;
   }
   m->irq_status |= 1u << 1;
 

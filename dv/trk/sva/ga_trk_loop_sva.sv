@@ -189,9 +189,10 @@ module ga_trk_loop_sva #(
   // ---------------------------------------------------------------------------
   // Queue
   // ---------------------------------------------------------------------------
+  // An overrun or a bank clear withdraws the offered entry.
   a_queue_held :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
-      corr_q_valid && !loop_q_ready && regs_enable |=> !regs_enable ||
+      corr_q_valid && !loop_q_ready && regs_enable && !buf_ovr |=> !regs_enable ||
       (corr_q_valid && $stable(
       corr_q_type
   ) && $stable(
