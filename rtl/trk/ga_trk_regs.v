@@ -3,7 +3,8 @@
 // =============================================================================
 
 module ga_trk_regs #(
-    parameter integer CHANNELS = 48
+    parameter integer CHANNELS   = 48,
+    parameter integer FIFO_DEPTH = 64
 ) (
     input  wire        clk,
     input  wire        rst_n,
@@ -296,7 +297,8 @@ module ga_trk_regs #(
   // Report FIFO, measurement rows and sequence lock
   // ---------------------------------------------------------------------------
   ga_trk_regs_store #(
-      .CHANNELS(CHANNELS)
+      .CHANNELS  (CHANNELS),
+      .FIFO_DEPTH(FIFO_DEPTH)
   ) u_store (
       .clk                (clk),
       .rst_n              (rst_n),

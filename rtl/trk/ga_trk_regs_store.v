@@ -3,7 +3,8 @@
 // =============================================================================
 
 module ga_trk_regs_store #(
-    parameter integer CHANNELS = 48
+    parameter integer CHANNELS   = 48,
+    parameter integer FIFO_DEPTH = 64
 ) (
     input  wire                clk,
     input  wire                rst_n,
@@ -48,7 +49,7 @@ module ga_trk_regs_store #(
   // ---------------------------------------------------------------------------
   // verilog_format: off
   localparam integer PTR_W   = 7;
-  localparam integer INDEX_W = PTR_W - 1;
+  localparam integer INDEX_W = $clog2(FIFO_DEPTH);
   localparam integer SEQ_W   = 32;
   localparam integer PAD_W   = 64;
   localparam integer DATA_W  = 32;
@@ -85,9 +86,10 @@ module ga_trk_regs_store #(
   // ---------------------------------------------------------------------------
   // Report FIFO
   // ---------------------------------------------------------------------------
-  // Pointers carry one wrap bit, so the count is their difference.
+  // Pointers count freely, and bit INDEX_W tells a full FIFO from an empty
+  // one. The count is their difference, which never exceeds FIFO_DEPTH.
   wire regs_fifo_same = (regs_fifo_wr_q[INDEX_W-1:0] == regs_fifo_rd_q[INDEX_W-1:0]);
-  wire regs_fifo_wrap = (regs_fifo_wr_q[PTR_W-1] != regs_fifo_rd_q[PTR_W-1]);
+  wire regs_fifo_wrap = (regs_fifo_wr_q[INDEX_W] != regs_fifo_rd_q[INDEX_W]);
   wire regs_fifo_full = regs_fifo_same && regs_fifo_wrap;
   wire regs_fifo_empty = regs_fifo_same && !regs_fifo_wrap;
 
