@@ -12,7 +12,7 @@ TRK_TB_HDRS    := dv/trk/tb/tb_trk_env.svh dv/trk/tb/tb_trk_tests.svh dv/trk/tb/
                   dv/trk/tb/tb_trk_tests_gap.svh \
                   dv/trk/model/ga_trk_model_dpi.svh rtl/include/ga_trk_defs.vh
 TRK_TB_RTL     := $(filter %.v,$(shell cat $(TRK_TB_RTL_F)))
-TRK_TB_SVA     := $(wildcard dv/trk/sva/*.sv)
+TRK_TB_SVA     := $(wildcard dv/trk/sva/*.sv) $(TRK_FLOW_SVA)
 
 # Model sources come from dv/trk/trk_model.mk, which sorts ahead of this
 # fragment. They are compiled as C with gcc and linked as one archive.
