@@ -881,3 +881,213 @@ trk_perf_lost        45 dB-Hz, the signal off 40 ms after the start and the
                      channel LOST (WEAK) from PULL_IN within 200 ms, checked
                      against the model's state
 ===================  ==========================================================
+
+8.5 Formal proofs of reports and the update rule
+------------------------------------------------
+
+Two properties of the bank are proved with SymbiYosys by k-induction in
+``make formal-trk-flow``, which ``make formal`` runs. The files are in
+``dv/trk/formal``.
+
+* Report flow. Every integration that the correlator hands to the loop
+  engine yields exactly one prompt report, in handover order, and that
+  report is written into the report FIFO at its tail unless the FIFO is
+  full, in which case DROP_COUNT counts it.
+* Update rule. The correlator is never granted a read of a channel's
+  control rows while an INT of that channel is offered on the queue or
+  under update, and an update that leaves the channel running has written
+  control row 0 before its report.
+
+The exceptions that the interface datasheet allows are encoded as listed
+below, and no other integration may go without a report.
+
+======================================  =====================================
+case                                    outcome allowed
+======================================  =====================================
+CTRL.ENABLE cleared (5.6)               offered entries and the update in
+                                        progress are dropped without a report
+block buffer overrun (4.9 of the        an offered entry is cleared before
+design specification)                   its handover, or is taken and
+                                        dropped by the halted engine
+channel not live at handover (4.7 of    the INT is dropped without a report
+the design specification)
+prompt report without CHANGE, channel   the report is neither written nor
+bit of RPT_EN clear (6.2)               counted
+report FIFO full (6.2, 10)              the report is not written,
+                                        DROP_COUNT steps and saturates at
+                                        0xFFFF, and a DROP_COUNT write in
+                                        the same cycle leaves it at 1
+======================================  =====================================
+
+An INT under update when an overrun occurs is still reported, and the
+proof requires it.
+
+8.5.1 Models
+~~~~~~~~~~~~
+
+The report flow model (``report_flow_formal.sv``) holds ga_trk_loop and
+ga_trk_regs. The update rule model (``update_rule_formal.sv``) holds
+ga_trk_loop alone. Both run at 4 channels. ga_trk_regs takes the depth of
+the report FIFO as the parameter FIFO_DEPTH (64 by default), and the report
+flow is proved at depths 4 and 64. Reset is applied in the first cycle
+only. Every input listed below is free in every cycle, subject to the
+assumptions given with it.
+
+===========================  =================================================
+input                        assumptions and reason
+===========================  =================================================
+correlator queue             an entry is held with its fields until taken,
+                             and is gone in the cycle after CTRL.ENABLE is
+                             low or an overrun (9.1 of the design
+                             specification, ``ga_trk_corr_queue.v``). Its
+                             channel is below CHANNELS and its type is a
+                             defined code. The report flow model also
+                             assumes no INT of a channel in WAIT, because
+                             the correlator reads no state of a channel
+                             that has not started.
+correlator control reads     request and address free, channel below
+                             CHANNELS
+block buffer                 ``buf_ovr`` only while CTRL.ENABLE is set,
+                             ``buf_halted`` and ``corr_busy`` free
+APB3 (report flow)           no transfer in reset, and an access phase
+                             follows every setup phase and holds the
+                             address, direction and data until ``pready``
+registers (update rule)      a command and a COEF request are held until
+                             taken, a command only while CTRL.ENABLE is
+                             set and for a channel below CHANNELS,
+                             ``regs_out_ready`` free
+===========================  =================================================
+
+The queue rules are checked in every tracking bank test by
+``ga_trk_corr_sva`` and ``ga_trk_loop_sva``. An INT of a channel in WAIT
+would fail report_drop_cause in simulation, where the real correlator
+drives the queue.
+
+Two cuts remove data that neither property depends on. The read data of
+the control, loop state and report RAMs are free inputs, because no
+property reads stored data and the engine branches on RAM contents only
+through its lock test. The lock test outputs ``lost`` and ``flip`` of
+ga_trk_loop_path are free in every cycle (Yosys ``cutpoint``), so every
+outcome of the loop filters and lock detectors is covered and the
+multiplier, CORDIC and divider datapaths drop out. The CORDIC and divider
+done timing is kept. The read-back of report words over RPT_LO and RPT_HI
+is therefore not proved and is checked in simulation by
+``ga_trk_regs_sva``.
+
+8.5.2 Properties
+~~~~~~~~~~~~~~~~
+
+The properties are one-expression immediate assertions in
+``report_flow_prop.sv`` and ``update_rule_prop.sv``. They are listed
+below.
+
+=====================  ========================================================
+property               statement
+=====================  ========================================================
+report_drop_cause      an INT handed over while ``loop_busy`` is low belongs
+                       to a channel that is not live, or the bank has had an
+                       overrun since CTRL.ENABLE was set
+report_one_open        no INT is handed over for update while an earlier one
+                       still owes its report
+report_of_open         a prompt report leaves the engine only for the INT
+                       that owes it, with its channel and epoch bits 18:0
+report_not_lost        the engine stays busy while an INT owes its report
+report_fifo_write      a report row is written exactly when a report passes
+                       RPT_EN and the FIFO is not full
+report_fifo_tail       that write goes to the FIFO tail with the report word
+report_drop_count      DROP_COUNT reads the count of dropped reports
+update_no_read         no control row read of the channel is granted while an
+                       INT of the channel is offered or under update
+update_words_written   a prompt report that leaves the channel running comes
+                       after the write of control row 0 by its update
+update_report_owed     a prompt report of the channel follows an INT handed
+                       over for update
+=====================  ========================================================
+
+The FIFO count, tail, report enables and DROP_COUNT are rebuilt from the
+APB transfers and the loop output alone. The update rule is stated for one
+channel picked by the solver and held for the whole trace, so it holds for
+every channel. The report flow follows every integration at once, because
+the engine owes at most one report at a time.
+
+Both property files also run in every tracking bank test.
+``report_flow_bind.sv`` binds report_flow_prop into ga_trk at the full
+FIFO depth, and ``update_rule_bind.sv`` binds one update_rule_prop per
+channel into ga_trk_loop. The interlock for START_DONE, STOP_DONE, LATE
+and commands is not proved and is checked in simulation by
+``ga_trk_loop_sva``.
+
+8.5.3 Invariants and covers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The invariants in the two model files tie the ghost state to the loop
+sequencer (legal state and kind, the entry worked on in place until its
+pop at step 2, ``loop_busy`` exactly during an update, the channel and
+epoch of the update), to the status codes of ga_trk_loop_status and to the
+FIFO pointers, DROP_COUNT and report enables of ga_trk_regs. They are
+proved with the properties, and several of them name internal registers,
+so a change of the sequencer or the registers unit can make the proof fail
+until they are updated.
+
+The cover tasks narrow the environment so that the solver reaches whole
+updates within the depth. The update rule cover drives the tracked channel
+alone, started by a START_DONE entry, with no command, COEF access,
+overrun or output stall. The report flow covers use CTRL, RPT_EN_LO,
+DROP_COUNT and RPT_HI alone, with INT and START_DONE entries only. The
+first 32 cycles after reset clear the coefficient rows, and an update takes
+66 microcode steps before its row writes, so the first prompt report comes
+about 100 cycles after reset. The long cover tasks check from step 100 on
+only, which spares the solver the shorter depths.
+
+8.5.4 Tasks and results
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The tasks are listed below. Each has a limit of 300 s, and a task counts
+only with its PASS file.
+
+=============================  ======  ================================================
+task                           mode    content
+=============================  ======  ================================================
+report_flow prove_c4f4         prove   k-induction, depth 10, FIFO depth 4
+report_flow prove_c4f64        prove   k-induction, depth 10, FIFO depth 64
+report_flow cover_short_c4f4   cover   depth 70, FIFO depth 4
+report_flow cover_long_c4f4    cover   steps 100 to 130, FIFO depth 4
+update_rule prove_c4           prove   k-induction, depth 8
+update_rule cover_c4           cover   steps 100 to 120
+=============================  ======  ================================================
+
+Every task uses ``smtbmc bitwuzla`` and passes. Induction closes at depth 5
+for the update rule and at depth 8 for the report flow, which fails
+induction at depth 7 (report_drop_cause) and is run at depth 10. The two
+runs go side by side, and ``make formal-trk-flow`` took 2 min 5 s and
+2 min 17 s of wall time in two runs on the shared 8-core machine, most of
+it in cover_long_c4f4. The steps
+at which the covers are reached (``make formal-trk-flow``,
+``build/formal_trk_flow/covers.txt``) are listed below.
+
+==========================  ====  ==================================================
+cover                       step  state
+==========================  ====  ==================================================
+report_overrun_withdrawn    10    an entry taken and dropped by the halted engine
+report_int_dropped          34    an INT of a channel that is not live dropped
+report_drop_counted         52    the first report dropped by a full FIFO counted
+update_read_held_back       100   a control read of the channel held back during
+                                  its update
+report_prompt_written       109   a prompt report written into the FIFO
+report_disabled             111   a prompt report without CHANGE held back by a
+                                  clear RPT_EN bit
+update_report_running       111   a prompt report that leaves the channel running
+update_read_after           112   a control read granted after the update wrote
+                                  row 0
+report_prompt_dropped       124   a prompt report dropped by a full FIFO
+==========================  ====  ==================================================
+
+Steps of 100 and more are bounded below by the start of checking, so the
+held-back read can occur earlier than listed. The proofs found no
+disagreement with the specification. Two one-line faults planted in copies
+of the RTL each kept prove_c4f4 from passing: an engine that drops the INT
+of a channel in PULL_IN (report_drop_cause) and a report FIFO that ignores
+RPT_EN (report_fifo_write). A copy of ga_trk_loop_ctl.v whose interlock
+lets a channel go during the control row writes of its update kept
+update_rule prove_c4 from passing (update_no_read). All three fail in the
+induction step, because their base-case traces are longer than the depth.
