@@ -1059,9 +1059,9 @@ update_rule cover_c4           cover   steps 100 to 120
 Every task uses ``smtbmc bitwuzla`` and passes. Induction closes at depth 5
 for the update rule and at depth 8 for the report flow, which fails
 induction at depth 7 (report_drop_cause) and is run at depth 10. The two
-runs go side by side, and ``make formal-trk-flow`` took 2 min 5 s and
-2 min 17 s of wall time in two runs on the shared 8-core machine, most of
-it in cover_long_c4f4. The steps
+runs go side by side, and ``make formal-trk-flow`` took 2 min 5 s to
+2 min 27 s of wall time in three runs on the shared 8-core machine, most
+of it in cover_long_c4f4. The steps
 at which the covers are reached (``make formal-trk-flow``,
 ``build/formal_trk_flow/covers.txt``) are listed below.
 
