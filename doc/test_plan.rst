@@ -794,6 +794,30 @@ The deliberate test bugs of the bank are the rows of
 trk_edges, trk_late, trk_regs, trk_multi and trk_single in that order,
 with their proofs in ``dv/mutants/equivalent.txt``, their waivers in
 ``dv/mutants/waivers.txt`` and the open rows in ``dv/mutants/open.txt``.
+The table was refilled after the lanes lost their second accumulator
+bank. T46 and T50 left it with their lines, and T58 and T59 were drawn in
+their place. ``make mutants-trk`` kills 28 of the 30 rows and proves the
+other two equivalent, as listed below. No row is waived or open.
+
+====  =============  =====================================================
+row   verdict        reason
+====  =============  =====================================================
+T18   EQUIV, eqy     The wider sign extension is cut back to the register
+                     width on assignment.
+T31   EQUIV, sby     The next-state fields of the loop sequencer default
+                     to their own registers and change only in branches
+                     that also set ``nx_load``, so a load in every other
+                     cycle writes back the value held.
+====  =============  =====================================================
+
+The miter ``dv/mutants/equiv/ga_trk_loop_seq_equiv.sby`` instantiates
+ga_trk_loop_seq and its mutated copy with every input free and shared by
+both. One assertion compares every output and every register. Equal
+registers are inductive without further invariants, so the proof closes
+at the first induction step in about a second. It serves only rows whose
+change is in ``rtl/trk/ga_trk_loop_seq.v``. eqy does not prove T31,
+because it matches the internal net ``nx_load`` by name, and that net
+differs in the mutated copy.
 
 8.4 Performance runs
 --------------------
