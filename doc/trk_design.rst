@@ -719,5 +719,6 @@ load                loop_busy is high from the start of an INT's processing
 --------------
 
 ga_trk and its units take CHANNELS (48) and BLOCK_WORDS (128) as
-parameters, so that formal proofs can run at reduced sizes. The register
+parameters, and ga_trk_regs takes FIFO_DEPTH (64, a power of two), so
+that formal proofs can run at reduced sizes. The register
 map and the RAM layouts keep their full-size addresses at every size.
