@@ -13,6 +13,7 @@ TRK_TB_HDRS    := dv/trk/tb/tb_trk_env.svh dv/trk/tb/tb_trk_tests.svh dv/trk/tb/
                   dv/trk/model/ga_trk_model_dpi.svh rtl/include/ga_trk_defs.vh
 TRK_TB_RTL     := $(filter %.v,$(shell cat $(TRK_TB_RTL_F)))
 TRK_TB_SVA     := $(wildcard dv/trk/sva/*.sv)
+TRK_TB_SVA     += dv/trk/formal/ga_trk_buf_prop.sv dv/trk/formal/ga_trk_ram_prop.sv
 
 # Model sources come from dv/trk/trk_model.mk, which sorts ahead of this
 # fragment. They are compiled as C with gcc and linked as one archive.
