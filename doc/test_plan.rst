@@ -716,6 +716,8 @@ ga_trk_loop_sva          no control read of a channel with pending work (the
                          command time bounds, output handshake, live vector
 ga_trk_regs_sva          APB and ``pslverr`` rules, FIFO bounds, no report lost
                          except counted drops, SEQ parity, one RAM writer
+ga_trk_buf_prop          the buffer properties proved in 8.5
+ga_trk_ram_prop          the RAM port properties proved in 8.5
 =======================  ======================================================
 
 8.2 Tests
@@ -881,3 +883,134 @@ trk_perf_lost        45 dB-Hz, the signal off 40 ms after the start and the
                      channel LOST (WEAK) from PULL_IN within 200 ms, checked
                      against the model's state
 ===================  ==========================================================
+
+8.5 Formal proofs
+-----------------
+
+Two properties of the bank are proved with SymbiYosys by
+``make formal-trk-buf``, which ``make formal`` runs. The block buffer never
+writes the half that the correlator is reading and flags an overrun
+instead, and each RAM port serves one user in a cycle. The model
+(``dv/trk/formal/ga_trk_buf_formal.sv``) instantiates the whole of ga_trk
+with the sample port and the APB port free, applies reset in the first
+cycle only and assumes nothing else, so no APB rule and no sample count
+order is relied on. The RAMs are the behavioural model of ga_sram_1p, and
+their contents are free at the start.
+
+Each property is a one-expression assertion in
+``dv/trk/formal/ga_trk_buf_prop.sv`` or ``dv/trk/formal/ga_trk_ram_prop.sv``.
+Both files bind into ga_trk, in the proof and in every tracking bank test
+(8.1). The half under read is the ``buf_blk_half`` of the last handover, and
+the halt is rebuilt from ``buf_ovr`` and CTRL.ENABLE. The properties are
+listed below.
+
+==================  ===========================================================
+property            statement
+==================  ===========================================================
+a_read_half_kept    no buffer write goes to the half under read while
+                    ``corr_busy`` is high
+a_read_in_half      a granted correlator read is made while ``corr_busy`` is
+                    high and in the half under read
+a_block_end         a handover or an overrun is made exactly in the write cycle
+                    of the last word of a block with CTRL.ENABLE set
+a_handover_idle,    a handover only while the correlator is idle, an overrun
+a_overrun_busy      only while it is busy
+a_halt_flag,        ``buf_halted`` is set by an overrun until CTRL.ENABLE is
+a_halt_no_write     cleared, and no buffer write is made meanwhile
+a_buf_one_user      no buffer write in a cycle in which a correlator read is
+                    granted
+a_state_one_user    at most one of a slot row read, a slot row write, a
+                    snapshot row read and a snapshot write uses the channel
+                    state RAM
+a_ctl_read_owns     a granted correlator read of the control RAM is a read of
+                    its own row
+a_ctl_write_engine  every control RAM write is a loop engine access that the
+                    correlator has not taken the port from
+a_loop_one_user     at most one of the loop engine, the coefficient port of the
+                    registers unit and the coefficient clear uses the loop
+                    state RAM
+a_rpt_one_user      at most one of an APB read, a report push and a
+                    measurement row write uses the report and measurement RAM
+==================  ===========================================================
+
+Every RAM port of ga_trk.v is driven by one unit, so another unit reaches
+a RAM only through a multiplexer of the unit that owns it. The block buffer
+and control RAM multiplexers are arbitrated. There both units can request
+the port in one cycle by design (design specification, sections 1 and 2),
+the loser waits, and the properties state that the port serves one of them
+only. The covers c_read_refused and c_ctl_both_request reach such a cycle.
+The loop state RAM grants the coefficient port only in a cycle that the
+loop engine leaves free, and its users are proved never to meet, which
+includes the engine and the coefficient clear after reset. The channel
+state and report RAM multiplexers are not arbitrated, and their requests
+are proved never to meet.
+
+The invariants that make the properties inductive are assertions in the
+model and are proved with them. They tie the buffer's write address and
+half to its word count and block end, the correlator's busy flag and half
+to the block state and to the ghost half, the slot state to the block
+state, the front pipeline and the second snapshot write to the RUN slot
+state, and the loop engine to its IDLE or overrun states during the
+coefficient clear. They name registers of ga_trk_buf, ga_trk_corr_tic,
+ga_trk_corr_slot, ga_trk_corr_front, ga_trk_corr_snap, ga_trk_loop_seq and
+ga_trk_loop_coef, so a change there can leave the proof failing until they
+are updated.
+
+The tasks of ``dv/trk/formal/trk_buf.sby`` are listed below. Each uses
+``smtbmc yices`` and has a limit of 300 s.
+
+=================  ======  ====================================================
+task               mode    content
+=================  ======  ====================================================
+prove_c4w1,        prove   k-induction of depth 4, 4 channels, blocks of 1 and
+prove_c4w4                 4 words
+prove_c48w128      prove   k-induction of depth 4, 48 channels, blocks of 128
+                           words
+cover_fast_c4w1    cover   depth 80, a sample every cycle from the end of the
+                           coefficient clear
+cover_early_c4w1   cover   depth 60, a sample every cycle from the CTRL write
+cover_paced_c4w1   cover   depth 90, samples held while the correlator is busy
+=================  ======  ====================================================
+
+A free trace at the depth of the covers is too slow to search, so the
+cover tasks drive fixed APB accesses and a fixed sample pattern at 4
+channels and one word per block. CTRL.ENABLE is set, channel 0 is started
+at sample 0, word 0 of set 0 is written, a TIC is armed and RPT_HI is read.
+The steps at which the covers are reached (``make formal-trk-buf``,
+``build/formal_trk_buf/covers.txt``) are listed below.
+
+====================  =====  ====  =============================================
+cover                 task   step  state
+====================  =====  ====  =============================================
+c_loop_clear_write    paced  4     coefficient row cleared after reset
+c_rpt_read            paced  23    APB read holding the report RAM port
+c_loop_coef_write     paced  36    COEF word written to the loop state RAM
+c_handover_half1      early  40    block handed over from half 1
+c_loop_engine_write   paced  50    loop state row written by the START
+c_write_half0,        fast   53    last word of half 0 written and handed over
+c_handover_half0
+c_ctl_write           paced  54    control row written by the loop engine
+c_ctl_both_request    early  54    correlator and loop engine both requesting
+                                   the control RAM
+c_state_snap_write    paced  66    snapshot phase written to a spare state row
+c_write_half1,        fast   69    write into half 1 while half 0 is read, a
+c_write_while_read,                correlator read refused for it, and the
+c_read_refused,                    overrun at its block end
+c_overrun
+c_halted              fast   70    sample offered to the halted bank
+c_state_row_write     paced  73    channel state row written back
+c_rpt_report_write    paced  81    report pushed into the FIFO rows
+c_rpt_meas_write      paced  83    measurement row written
+====================  =====  ====  =============================================
+
+Every task passes. ``make formal-trk-buf`` took 2 min 16 s of wall time
+on the shared machine with 8 jobs, of which the proof tasks took 24 s to
+27 s and the cover tasks 66 s (early), 85 s (fast) and 135 s (paced).
+Six one-line faults planted in copies of the RTL each kept prove_c4w4
+from passing: a writer that stays in one half, a snapshot row read in a
+state row write cycle, a coefficient read granted while the engine uses
+the loop state RAM, a loop output taken while an APB read holds the
+report RAM port, a control RAM write while the correlator's read is
+granted, and an overrun that does not halt. With the invariants removed,
+a bounded run of the first fault at 4 channels and one word per block
+fails a_read_half_kept at step 38.
