@@ -894,8 +894,9 @@ instead, and each RAM port serves one user in a cycle. The model
 (``dv/trk/formal/ga_trk_buf_formal.sv``) instantiates the whole of ga_trk
 with the sample port and the APB port free, applies reset in the first
 cycle only and assumes nothing else, so no APB rule and no sample count
-order is relied on. The RAMs are the behavioural model of ga_sram_1p, and
-their contents are free at the start.
+order is relied on, and CTRL.ENABLE can be set and cleared in any cycle.
+Reset after the first cycle is not modelled. The RAMs are the behavioural
+model of ga_sram_1p, and their contents are free at the start.
 
 Each property is a one-expression assertion in
 ``dv/trk/formal/ga_trk_buf_prop.sv`` or ``dv/trk/formal/ga_trk_ram_prop.sv``.
@@ -1003,9 +1004,10 @@ c_rpt_report_write    paced  81    report pushed into the FIFO rows
 c_rpt_meas_write      paced  83    measurement row written
 ====================  =====  ====  =============================================
 
-Every task passes. ``make formal-trk-buf`` took 2 min 16 s of wall time
-on the shared machine with 8 jobs, of which the proof tasks took 24 s to
-27 s and the cover tasks 66 s (early), 85 s (fast) and 135 s (paced).
+Every task passes. In two runs of ``make formal-trk-buf`` with 8 jobs on
+a shared machine the target took 1 min 57 s and 2 min 16 s of wall time.
+The proof tasks took 21 s to 27 s and the cover tasks 50 s to 66 s
+(early), 65 s to 85 s (fast) and 114 s to 135 s (paced).
 Six one-line faults planted in copies of the RTL each kept prove_c4w4
 from passing: a writer that stays in one half, a snapshot row read in a
 state row write cycle, a coefficient read granted while the engine uses
@@ -1013,4 +1015,6 @@ the loop state RAM, a loop output taken while an APB read holds the
 report RAM port, a control RAM write while the correlator's read is
 granted, and an overrun that does not halt. With the invariants removed,
 a bounded run of the first fault at 4 channels and one word per block
-fails a_read_half_kept at step 38.
+fails a_read_half_kept at step 38. In simulation, the report RAM fault
+fails a_rpt_one_user in trk_regs, once the two checkers of the registers
+unit that stop the test on it earlier are removed from the copy.
