@@ -881,3 +881,72 @@ trk_perf_lost        45 dB-Hz, the signal off 40 ms after the start and the
                      channel LOST (WEAK) from PULL_IN within 200 ms, checked
                      against the model's state
 ===================  ==========================================================
+
+8.5 Gate-level tests
+--------------------
+
+The netlist of ``make synth-trk`` (40,274 standard cells and five
+RM_IHPSG13_1P_256x64_c2_bm_bist macros) is simulated in Icarus Verilog 13
+with the standard-cell and SRAM macro models of the PDK. As for ga_acq
+(3.7), the models are read without their specify blocks, so the tests
+check function and reset from X, not timing. The testbench
+``dv/gl/tb_gl_trk.sv`` drives the ports itself, every flop and RAM word
+starts at X and no value is forced. Its register offsets and reset values
+are taken from ``sw/include/ga_trk_regs.h`` when it is built. ``make
+gl-trk`` synthesizes the netlist when it is missing or older than the RTL
+and runs the two tests below in ``build/gl_trk``, and ``make gl`` runs them
+after those of ga_acq. ``make synth-trk`` fails on its cell limit after it
+has written the netlist, and the gate-level build accepts that failure and
+no other. A test fails on a mismatch, an unknown output, a missing input
+file, a missing cell or macro model or its cycle watchdog, and passes when
+it prints its ``GL PASS`` line.
+
+=================  ===========================================================
+test               checks
+=================  ===========================================================
+gl_trk_reset_x     power-on reset from X with an access phase held through
+                   it, pready and irq low in reset, pready, pslverr and irq
+                   known in every cycle after the release, a read of ID in
+                   the first cycle the interface allows (interface
+                   datasheet, 2.4) and, after a second reset, a write of
+                   IRQ_ENABLE there, then the reset values of all registers,
+                   COEF words, CHAN_STATUS words and measurement words with
+                   the RAMs still X
+gl_trk_single      one channel on a 45 dB-Hz signal of the model's generator,
+                   started from handover errors of 100 Hz and 0.2 chip with
+                   1 ms integrations and the example sets 0 and 1, a TIC
+                   every 2 ms and 104 blocks (13 ms) of samples at one sample
+                   per cycle. The reports popped through RPT_LO and RPT_HI
+                   and the measurement sets of the channel are compared with
+                   the model, and at the end CHAN_STATUS of all 48 channels
+                   and CMD_ERR, with STATUS, DROP_COUNT, the LOAD bounds and
+                   the interrupt level
+=================  ===========================================================
+
+The datasheet gives ``pslverr`` no value while the block is in reset, so it
+is checked only from the release on. The expected values of gl_trk_single
+are written by ``dv/gl/gl_trk_expect.c``, which is built on the bank model
+and its signal generator. It draws the channel, PRN, Doppler, handover
+errors, bit offset and sample counter from the seed (101, ``GL_TRK_SEED``),
+runs the model on the register writes and the samples, and writes both
+with the model's reports, sets and final CHAN_STATUS to hex files that the
+testbench reads. The testbench makes the same writes before the first
+sample, so the START is in time and the bank must match the model exactly.
+It fails unless it has read all of the model's reports and sets.
+
+The results are listed below. The run times are wall times of Icarus on
+the shared 8-core machine under a load of about 25.
+
+=================  =======  ======  ========================  ========
+test               cycles   checks  compared with the model   run time
+=================  =======  ======  ========================  ========
+gl_trk_reset_x     5,407    4,919   none (reset values)       12 s
+gl_trk_single      218,705  1,939   13 reports (12 prompt),   603 s
+                                    5 sets, 48 CHAN_STATUS
+=================  =======  ======  ========================  ========
+
+The figures were measured with ``make gl-trk``, which took 10 minutes 21
+seconds with the build of the testbench. The channel stays in PULL_IN over the 13 ms, so TRACK,
+LOST, commands other than START, overrun and a full report FIFO are not
+run on the netlist. The assertions of the Verilator testbench do not run
+on it either.
