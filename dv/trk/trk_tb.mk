@@ -142,3 +142,20 @@ test-trk_perf_lost: $(TRK_TB_BIN)
 # Build step alone, used by the mutant runs
 build-trk_%: $(TRK_TB_BIN)
 	@true
+
+# Coverage tests
+TESTS += trk_cov_limits trk_cov_tic trk_cov_interlock trk_cov_ovr_read
+
+.PHONY: test-trk_cov_limits test-trk_cov_tic test-trk_cov_interlock test-trk_cov_ovr_read
+
+test-trk_cov_limits: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_cov_limits,8801,81)
+
+test-trk_cov_tic: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_cov_tic,8802,82)
+
+test-trk_cov_interlock: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_cov_interlock,8803,83)
+
+test-trk_cov_ovr_read: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_cov_ovr_read,8804,84)
