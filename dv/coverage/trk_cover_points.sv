@@ -251,14 +251,14 @@ module trk_cover_points_tic (
     input logic clk,
     input logic rst_n,
     input logic tic_step_now,
-    input logic tic_set_load,
+    input logic tic_copy_now,
     input logic regs_tic_arm
 );
 
   c_tic_skipped :
   cover property (@(posedge clk) rst_n && tic_step_now);
-  c_tic_arm_in_set :
-  cover property (@(posedge clk) rst_n && tic_set_load && regs_tic_arm);
+  c_tic_arm_at_copy :
+  cover property (@(posedge clk) rst_n && tic_copy_now && regs_tic_arm);
 
 endmodule
 
@@ -387,7 +387,7 @@ bind ga_trk_corr_tic trk_cover_points_tic u_cover_points (
     .clk         (clk),
     .rst_n       (rst_n),
     .tic_step_now(tic_step_now),
-    .tic_set_load(tic_set_load),
+    .tic_copy_now(bk_state == BK_TIC_COPY),
     .regs_tic_arm(regs_tic_arm)
 );
 

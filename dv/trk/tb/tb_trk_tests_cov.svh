@@ -152,6 +152,7 @@ class trk_tests_cov extends trk_tests_err;
     tic_arm(tic, 0);
     for (int handover = 0; handover < 8; handover++) begin
       wait_fill(2030, 2040);
+      wait_cycles(handover % 4);
       apb_idle_max = 0;
       repeat (60) reg_write(GA_TRK_R_TIC_HI, {16'd0, tic[47:32]});
       apb_idle_max = 3;
