@@ -761,6 +761,27 @@ trk_traffic           48 channels running while IF_WORD is moved and moved
                       later, an unused set is rewritten and selected by
                       CONFIG at a sample count, and a TIC is armed over a
                       pending one-shot and a pending periodic TIC
+trk_cov_limits        six channels on noise with full loop gains, no gain
+                      shifts and LOST_N 0, started with the carrier word
+                      next to the top and the bottom of its range and the
+                      code word at both ends of its range, so the frequency
+                      integrator saturates both ways and the code word is
+                      clamped, on 1, 2, 4, 5 and 10 ms integrations with
+                      both FLL discriminators, every channel still running
+                      at the end
+trk_cov_tic           a single TIC in a processed block (no set, SEQ
+                      unchanged), a periodic TIC from a processed block
+                      stepping until it makes sets, a TIC in lane 0 and one
+                      in lane 15 of a word, and one TIC armed again in
+                      back-to-back TIC_HI writes over eight block handovers
+trk_cov_interlock     channel 0 stopped and started 24 times, each CMD write
+                      swept over the cycles around a block handover, where
+                      slot 0 reads the control rows, with the state after
+                      each command checked
+trk_cov_ovr_read      an overrun with 48 channels running while measurement
+                      words are read back to back, every EPOCH word read as
+                      zero (no TIC was armed) and every channel LOST
+                      (OVERRUN) afterwards
 ====================  ========================================================
 
 Every command of these tests is issued at least 4,096 samples ahead of
@@ -881,3 +902,219 @@ trk_perf_lost        45 dB-Hz, the signal off 40 ms after the start and the
                      channel LOST (WEAK) from PULL_IN within 200 ms, checked
                      against the model's state
 ===================  ==========================================================
+
+8.5 Cover points
+----------------
+
+The cover points of the bank are ``cover property`` statements of one
+boolean expression each in ``dv/coverage/trk_cover_points.sv``. Most of
+them use the ports and the unit interconnect of ga_trk and are bound into
+it. The running channels are read from the status codes of
+ga_trk_loop_status. A condition that reaches no unit port is taken from
+the module that forms it, with a checker bound into ga_trk_regs_store (report FIFO, SEQ and
+measurement reads), ga_trk_corr_front (epochs and integration lengths),
+ga_trk_corr (TIC lanes), ga_trk_corr_tic (TIC steps), ga_trk_lane_acc
+(saturation) or ga_trk_loop_path (FLL modes). A point counts once per
+cycle its expression is true. c_reset_running uses a flop without reset
+that records whether a channel ran in the cycle before.
+
+The cover points and the tests that hit them are listed below, as
+measured by ``make coverage``.
+
+========================  ===============================  ====================
+cover point               condition                        tests
+========================  ===============================  ====================
+c_enter_pull_in           state report of a START that     22 tests
+                          acts
+c_enter_track             report of a channel entering     9 tests
+                          TRACK
+c_back_to_pull_in         prompt report of a return from   trk_multi,
+                          TRACK to PULL_IN                 trk_perf_dyn
+c_lost_weak               report of LOST (WEAK)            trk_err_fifo,
+                                                           trk_perf_lost
+c_lost_late               report of a running channel      trk_err_window,
+                          LOST (LATE)                      trk_late
+c_wait_late               report of a WAIT channel back    trk_err_window,
+                          to IDLE (LATE)                   trk_late
+c_lost_overrun            report of LOST (OVERRUN)         trk_cov_ovr_read,
+                                                           trk_err_overrun
+c_stop_idle               state report of IDLE with no     7 tests
+                          reason
+c_stop_acts               STOP_DONE entry taken            6 tests
+c_config_acts             integration taken with its       trk_edges,
+                          CONFIG flag                      trk_err_cmd,
+                                                           trk_traffic
+c_cmd_busy                CMD write refused with CMD_BUSY  trk_err_cmd
+                          set
+c_cmd_disabled            CMD write refused while          trk_err_cmd,
+                          disabled or halted               trk_err_overrun,
+                                                           trk_regs
+c_cmd_outstanding         command refused, OUTSTANDING     trk_err_cmd,
+                                                           trk_regs
+c_cmd_state               command refused, STATE           trk_err_cmd
+c_cmd_late                command judged too late          trk_err_window,
+                                                           trk_late
+c_len_1ms                 integration of 1 ms ends         22 tests
+c_len_2ms                 integration of 2 ms ends         trk_cov_limits,
+                                                           trk_err_cmd
+c_len_4ms                 integration of 4 ms ends         trk_cov_limits
+c_len_5ms                 integration of 5 ms ends         trk_cov_limits,
+                                                           trk_edges
+c_len_10ms                integration of 10 ms ends        trk_cov_limits
+c_len_20ms                integration of 20 ms ends        trk_edges,
+                                                           trk_err_sat
+c_fll_4q                  FLL term of an update with the   10 tests
+                          four-quadrant discriminator
+c_fll_2q                  FLL term of an update with the   22 tests
+                          two-quadrant discriminator
+c_epoch_lane_0            epoch found in lane 0            13 tests
+c_epoch_lane_15           epoch found in lane 15 alone     14 tests
+c_tic_lane_0              snapshot of a TIC in lane 0      trk_cov_tic,
+                                                           trk_edges,
+                                                           trk_err_fifo,
+                                                           trk_perf_fxp
+c_tic_lane_15             snapshot of a TIC in lane 15     trk_cov_tic,
+                                                           trk_edges,
+                                                           trk_err_reset,
+                                                           trk_traffic
+c_snap_chip_0             snapshot in chip 0               trk_cov_limits,
+                                                           trk_edges,
+                                                           trk_traffic
+c_tic_skipped             TIC stepped at a block start,    trk_cov_tic
+                          because it lies before the
+                          block
+c_tic_arm_at_copy         TIC armed on the cycle a block   trk_cov_tic
+                          copies the TIC
+c_set_empty               measurement set with no          4 tests
+                          snapshot
+c_seq_read_odd            SEQ read while odd               17 tests
+c_meas_read_seq_odd       measurement word read while SEQ  trk_err_seq
+                          is odd
+c_meas_read_unwritten     measurement word read of a       16 tests
+                          channel outside the written
+                          vector
+c_fifo_drop               report dropped at a full FIFO    trk_err_fifo,
+                                                           trk_regs
+c_push_meets_pop          report push and RPT_HI pop in    7 tests
+                          one cycle
+c_report_disabled         prompt report withheld by        trk_cov_ovr_read,
+                          RPT_EN                           trk_err_overrun,
+                                                           trk_regs,
+                                                           trk_traffic
+c_coef_write_running      COEF write applied while a       trk_edges,
+                          channel runs                     trk_regs,
+                                                           trk_traffic
+c_coef_write_waits        COEF write in wait states        21 tests
+                          behind an earlier one
+c_all_running_block       block handed over with all 48    6 tests
+                          channels running
+c_overrun                 overrun with live channels       trk_cov_ovr_read,
+                                                           trk_err_overrun
+c_acc_saturated           accumulator sum beyond the       trk_err_sat
+                          24-bit range
+c_reset_running           reset in the cycle after a       trk_err_reset
+                          channel ran
+========================  ===============================  ====================
+
+A report is counted when the registers unit takes it from the loop engine,
+whether it is then pushed or dropped. The report prints the hit count of
+every point and the tests behind it.
+
+The cover statements of the checkers in ``dv/trk/sva`` are printed with
+their counts under a heading of their own and do not decide the target.
+One of them has no hit: c_saturate of ga_trk_lane_acc_sva, which records
+the IE accumulator at its limit. A 20 ms integration of a noiseless signal
+at full amplitude brings the prompt sum to about 8.7 million against the
+limit of 8,388,607, and the early sum with the smallest spacing stays
+about 6 % lower, so IE saturates only with the early replica on the code
+edge, which no test holds. c_acc_saturated records the saturation of any
+of the six sums.
+
+8.6 Code coverage
+-----------------
+
+``make coverage`` measures ga_trk after ga_acq, and ``make coverage-acq``
+and ``make coverage-trk`` run one block each. The tracking testbench is
+built a second time into ``build/coverage/trk/`` with the sources and flags
+of ``dv/trk/trk_tb.mk``, with ``trk_cover_points.sv`` added and the
+coverage flags of 5.1. Every registered test whose target depends on the
+tracking testbench binary then runs on it with its own seeds, eight at a
+time, each through ``cov_launch`` into its own data file. No such test is
+left out. The data files are merged and totalled by ``cov_report`` over
+the files of ``rtl/ga_trk.f``, so the library files count as ga_trk
+instantiates them, and the files are grouped into units by the prefix of
+their name. The report is written to ``build/coverage/trk/report.txt``.
+The target fails under the conditions of 5.1, and its exclusions follow
+the rules of 5.2 in ``dv/coverage/trk_exclusions.txt``. They are listed
+below.
+
+=================================  ==========================================
+point                              reason
+=================================  ==========================================
+``ga_trk.v``, ``ga_trk_corr.v``,   instances and wires only, no point
+``ga_trk_loop.v``,
+``ga_trk_regs.v``
+``ga_trk_corr_slot.v`` default     SL_DECIDE is entered only for a START, for
+arm of ``act_next``                which ``act_next`` is ACT_START, ACT_LATE
+                                   or ACT_SKIP
+``ga_trk_corr_slot.v`` default     ``sl_state`` is only loaded with its 13
+arm of ``sl_state``                SL_* codes
+``ga_trk_corr_tic.v`` default arm  the 8 BK_* codes fill the 3 bits of
+                                   ``bk_state``
+``ga_trk_lane_mix.v`` default arm  all 32 keys of ``row_value`` are listed
+``ga_trk_lane_acc.v`` bank 1 read  ga_trk_corr ties ``lane_acc_rd_bank`` to 0
+``ga_trk_regs_apb.v`` zero status  ``regs_st_exists`` is the constant 1 with
+                                   48 channels
+``ga_trk_loop_seq.v`` OP test      a CMD write with OP 0 is refused at the
+                                   write
+``ga_trk_loop_seq.v`` LATE entry   a LATE is queued only for a live channel
+of a stopped channel               with an outstanding command, and nothing
+                                   else changes its state before the entry
+                                   is processed
+``ga_trk_regs_config.v`` LOAD      a block and an update end well within the
+counters held at their maximum     65,535 and 255 cycles of the counters
+=================================  ==========================================
+
+The figures per unit are given below, as measured by ``make coverage``
+on the 22 top-level tests of 8.2 to 8.4 that run on ``tb_ga_trk``.
+
+=====================  ====================  ====================
+unit                   line                  branch
+=====================  ====================  ====================
+ga_trk_buf             100.0 % (9/9)         100.0 % (16/16)
+ga_trk_corr*           100.0 % (89/89)       100.0 % (218/218)
+ga_trk_lane*           100.0 % (66/66)       100.0 % (41/41)
+ga_trk_loop*           100.0 % (239/239)     99.3 % (270/272)
+ga_trk_regs*           100.0 % (27/27)       100.0 % (97/97)
+lib                    100.0 % (2/2)         100.0 % (6/6)
+total                  100.0 % (432/432)     99.7 % (648/650)
+=====================  ====================  ====================
+
+Without the exclusions the totals are 99.1 % (432/436) and 98.8 %
+(648/656). Every cover point of ``trk_cover_points.sv`` is hit.
+
+The branches not reached are listed below. They are reachable and are
+left in the figures.
+
+===============================  ============================================
+point                            reason not reached
+===============================  ============================================
+``ga_trk_loop_div.v`` zero       needs the early and late magnitudes of an
+divisor                          integration both zero, so all four early
+                                 and late sums within 2 of zero over at
+                                 least 16,368 samples, which no sample
+                                 stream of the tests gives
+``ga_trk_loop_seq.v`` entry      needs an overrun while the loop engine
+dropped at an overrun            works on an entry it has not yet taken.
+                                 The model's overrun cut is exact only when
+                                 every pending entry is an integration
+                                 (8.3), so no test places one there.
+===============================  ============================================
+
+``make coverage`` took 17.8 minutes of wall time on 8 cores that other
+jobs shared at a load average of about 25, 9.5 minutes for ga_acq with
+its first build and 8.3 minutes for ga_trk with its testbench already
+built. The tests of ga_trk used 1,259 s of CPU time in that run, the
+longest 199 s (trk_err_sat) and 184 s (trk_single). On idle cores these
+two set the length of the tracking part. The time on idle cores was not
+measured.
