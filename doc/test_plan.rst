@@ -1111,10 +1111,10 @@ dropped at an overrun            works on an entry it has not yet taken.
                                  (8.3), so no test places one there.
 ===============================  ============================================
 
-``make coverage`` took 17.8 minutes of wall time on 8 cores that other
-jobs shared at a load average of about 25, 9.5 minutes for ga_acq with
-its first build and 8.3 minutes for ga_trk with its testbench already
-built. The tests of ga_trk used 1,259 s of CPU time in that run, the
-longest 199 s (trk_err_sat) and 184 s (trk_single). On idle cores these
-two set the length of the tracking part. The time on idle cores was not
-measured.
+``make coverage`` took 10.6 minutes of wall time from an empty
+``build/coverage/`` on 8 cores that other jobs shared at a load average
+of about 15. Of these, ga_acq took 4.2 minutes and ga_trk 6.4 minutes,
+0.7 minutes of which were its testbench build. The tests of ga_trk used
+955 s of CPU time, the longest 153 s (trk_err_sat) and 143 s
+(trk_single). On idle cores these two set the length of the tracking
+part. The time on idle cores was not measured.
