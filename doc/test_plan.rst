@@ -911,10 +911,11 @@ boolean expression each in ``dv/coverage/trk_cover_points.sv``. Most of
 them use the ports and the unit interconnect of ga_trk and are bound into
 it. The running channels are read from the status codes of
 ga_trk_loop_status. A condition that reaches no unit port is taken from
-the module that forms it, with a checker bound into ga_trk_regs_store (report FIFO, SEQ and
-measurement reads), ga_trk_corr_front (epochs and integration lengths),
-ga_trk_corr (TIC lanes), ga_trk_corr_tic (TIC steps), ga_trk_lane_acc
-(saturation) or ga_trk_loop_path (FLL modes). A point counts once per
+the module that forms it, with a checker bound into ga_trk_regs_store
+(report FIFO, SEQ and measurement reads), ga_trk_corr_front (epochs and
+integration lengths), ga_trk_corr (TIC lanes), ga_trk_corr_tic (TIC
+steps), ga_trk_lane_acc (saturation) or ga_trk_loop_path (FLL modes).
+A point counts once per
 cycle its expression is true. c_reset_running uses a flop without reset
 that records whether a channel ran in the cycle before.
 
