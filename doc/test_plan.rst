@@ -915,9 +915,9 @@ the module that forms it, with a checker bound into ga_trk_regs_store
 (report FIFO, SEQ and measurement reads), ga_trk_corr_front (epochs and
 integration lengths), ga_trk_corr (TIC lanes), ga_trk_corr_tic (TIC
 steps), ga_trk_lane_acc (saturation) or ga_trk_loop_path (FLL modes).
-A point counts once per
-cycle its expression is true. c_reset_running uses a flop without reset
-that records whether a channel ran in the cycle before.
+A point counts once per cycle its expression is true. c_reset_running
+uses a flop without reset that records whether a channel ran in the
+cycle before.
 
 The cover points and the tests that hit them are listed below, as
 measured by ``make coverage``.
