@@ -168,3 +168,19 @@ test-trk_gap_drop: $(TRK_TB_BIN)
 
 test-trk_gap_coef_wait: $(TRK_TB_BIN)
 	$(call trk_tb_run,trk_gap_coef_wait,8806,86)
+# Coverage tests
+TESTS += trk_cov_limits trk_cov_tic trk_cov_interlock trk_cov_ovr_read
+
+.PHONY: test-trk_cov_limits test-trk_cov_tic test-trk_cov_interlock test-trk_cov_ovr_read
+
+test-trk_cov_limits: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_cov_limits,8801,81)
+
+test-trk_cov_tic: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_cov_tic,8802,82)
+
+test-trk_cov_interlock: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_cov_interlock,8803,83)
+
+test-trk_cov_ovr_read: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_cov_ovr_read,8804,84)
