@@ -1667,7 +1667,6 @@ arm of ``sl_state``                SL_* codes
 ``ga_trk_corr_tic.v`` default arm  the 8 BK_* codes fill the 3 bits of
                                    ``bk_state``
 ``ga_trk_lane_mix.v`` default arm  all 32 keys of ``row_value`` are listed
-``ga_trk_lane_acc.v`` bank 1 read  ga_trk_corr ties ``lane_acc_rd_bank`` to 0
 ``ga_trk_regs_apb.v`` zero status  ``regs_st_exists`` is the constant 1 with
                                    48 channels
 ``ga_trk_loop_seq.v`` OP test      a CMD write with OP 0 is refused at the
@@ -1681,22 +1680,22 @@ counters held at their maximum     65,535 and 255 cycles of the counters
 =================================  ==========================================
 
 The figures per unit are given below, as measured by ``make coverage``
-on the 22 top-level tests of 8.2 to 8.4 that run on ``tb_ga_trk``.
+on the 28 top-level tests of 8.2 to 8.4 that run on ``tb_ga_trk``.
 
 =====================  ====================  ====================
 unit                   line                  branch
 =====================  ====================  ====================
 ga_trk_buf             100.0 % (9/9)         100.0 % (16/16)
 ga_trk_corr*           100.0 % (89/89)       100.0 % (218/218)
-ga_trk_lane*           100.0 % (66/66)       100.0 % (41/41)
+ga_trk_lane*           100.0 % (66/66)       100.0 % (38/38)
 ga_trk_loop*           100.0 % (239/239)     99.3 % (270/272)
 ga_trk_regs*           100.0 % (27/27)       100.0 % (97/97)
 lib                    100.0 % (2/2)         100.0 % (6/6)
-total                  100.0 % (432/432)     99.7 % (648/650)
+total                  100.0 % (432/432)     99.7 % (645/647)
 =====================  ====================  ====================
 
-Without the exclusions the totals are 99.1 % (432/436) and 98.8 %
-(648/656). Every cover point of ``trk_cover_points.sv`` is hit.
+Without the exclusions the totals are 99.1 % (432/436) and 98.9 %
+(645/652). Every cover point of ``trk_cover_points.sv`` is hit.
 
 The branches not reached are listed below. They are reachable and are
 left in the figures.
