@@ -634,8 +634,9 @@ PWR_THR          11              11              625             625
 The correlator cycles of one block at the nominal rate are estimated
 below. Slots run one after the other, because a slot's state is held in
 one set of registers, so the slot change includes the write-back of the
-previous slot and the reads of the next. The LOAD register gives the
-measured worst case.
+previous slot and the reads of the next. A block with a TIC also holds
+the snapshot reads and writes of the state RAM, which the estimate leaves
+out. The LOAD register gives the measured worst case.
 
 ==================================================  ==========
 item                                                cycles

@@ -70,12 +70,12 @@ The repository also holds the first companion block, a 48-channel tracking corre
 | `make accept-loss` | 2,560 captures at 30 dB-Hz through both whole chains, in 8 processes |
 | `make accept-sweep` | model-level disagreement of coarser replay tables and code spectra |
 | `make accept-trk` | the five performance runs of the tracking bank model in turn (`accept-trk-pullin`, `accept-trk-steady`, `accept-trk-loss`, `accept-trk-dyn`, `accept-trk-lost`), each in 3 processes |
-| `make coverage` | line and branch coverage of the acquisition engine's RTL over its top-level tests, and the cover points |
-| `make formal` | SymbiYosys proofs of the acquisition engine: FFT bank exclusivity at reduced transform sizes, and job order, counts and abort bound of the registers and sequencer at reduced queue and FIFO depths |
+| `make coverage` | line and branch coverage of each block's RTL over its top-level tests, and the cover points (`make coverage-acq`, `make coverage-trk`) |
+| `make formal` | SymbiYosys proofs of the acquisition engine (FFT bank exclusivity at reduced transform sizes, and job order, counts and abort bound of the registers and sequencer at reduced queue and FIFO depths) and of the tracking bank (`make formal-trk-buf`: block buffer halves and one user per RAM port; `make formal-trk-flow`: one report per integration and the update rule) |
 | `make mutants` | the rows of dv/mutants/mutants.tsv (`make mutants-acq`) and dv/mutants/mutants_trk.tsv (`make mutants-trk`), deliberate test bugs each planted in a copy of the RTL, run against their tests or proved equivalent (eqy, or a SymbiYosys miter) |
 | `make synth` | OpenROAD flow synthesis on IHP SG13G2 of both blocks (`make synth-acq`, `make synth-trk`), cells per unit and slow-corner timing of each netlist |
-| `make pnr` | OpenROAD flow layout of the whole acquisition engine on IHP SG13G2 (it is under 40,000 cells, so it is not split), then syn/check_pnr on the final reports: routing, router DRC, and setup and hold slack at the slow and fast corners, with the count of hold repair cells |
-| `make gl` | gate-level tests of the acquisition engine's synthesized netlist in Icarus with the PDK's cell and SRAM models: reset from X, and the single-bin job against the model (synthesizes first if needed) |
+| `make pnr` | OpenROAD flow layout of each whole block on IHP SG13G2 (`make pnr-acq` with syn/config.mk, `make pnr-trk` with syn/trk/config.mk, both under 40,000 cells, so neither is split), then syn/check_pnr on the final reports: routing, router DRC, and setup and hold slack at the slow and fast corners, with the count of hold repair cells |
+| `make gl` | gate-level tests of each block's synthesized netlist in Icarus with the PDK's cell and SRAM models (`make gl-acq`: reset from X and the single-bin job against the model; `make gl-trk`: reset from X and one channel against the model), synthesizing first if needed |
 
 The test command of this repository is `make ci`, run by `.ci/run`. It needs Verilator 5, Yosys with read_slang, SymbiYosys with eqy, yices and bitwuzla, slang, Verible, gcc and python3 with NumPy. `make synth`, `make pnr` and `make gl` also need the OpenROAD flow scripts (FLOW_HOME), the IHP SG13G2 PDK (PDK_ROOT) and Icarus Verilog 13.
 
@@ -151,9 +151,10 @@ Measured results of the bank, each with the make target that measured it:
 |---|---|---|---|
 | reports, NCO word pairs and measurement sets equal to the bit-exact model | every one, 0 mismatches in trk_single (180,073 checks), trk_multi (169,545), trk_edges (106,802), trk_regs (19,865), trk_late (7,186) and trk_traffic (36,402) | the RTL matches the model exactly | `make test-trk_single`, `make test-trk_multi`, `make test-trk_edges`, `make test-trk_regs`, `make test-trk_late`, `make test-trk_traffic` |
 | the same in the error, limit and reset tests | every one, 0 mismatches in trk_err_cmd (28,847 checks), trk_err_window (25,355), trk_err_overrun (12,259), trk_err_fifo (33,283), trk_err_sat (191,782), trk_err_seq (16,492) and trk_err_reset (20,988) | the RTL matches the model exactly | `make test-trk_err_cmd` and the other six |
+| the same in the tests of the cases the other tests leave open and the coverage tests | every one, 0 mismatches in trk_gap_ovr_snap, trk_gap_tic_lanes, trk_gap_win_cmd, trk_gap_tic_limits, trk_gap_drop, trk_gap_coef_wait, trk_cov_limits, trk_cov_tic, trk_cov_interlock and trk_cov_ovr_read | the RTL matches the model exactly | `make test-trk_gap_ovr_snap` and the other nine |
 | the same in the short runs of the performance scenarios, one sample per cycle | every one, 0 mismatches in trk_perf_pullin (85,457 checks, 300 ms), trk_perf_steady (85,617, 300 ms), trk_perf_fxp (84,957, 300 ms), trk_perf_dyn (85,107, 300 ms) and trk_perf_lost (67,601, 240 ms) | the RTL matches the model exactly | `make test-trk_perf_pullin` and the other four |
 | 48 channels on 32 signals, every channel in TRACK | all 48 in TRACK by 100 ms in the model, the RTL equal to the model throughout (eased lock test, see the known issues) | | `make test-trk_multi` |
-| worst correlator cycles of one block (LOAD.BLOCK), 48 running channels | 7,522 with every epoch and a TIC in one block, 7,607 the worst of all tests | under 8,192 | `make test-trk_err_seq`, `make test-trk_traffic` |
+| worst correlator cycles of one block (LOAD.BLOCK), 48 running channels | 7,522 with every epoch and a TIC in one block, 7,599 and 7,645 with every epoch in one block and the TIC in lane 14 and in lane 15 | under 8,192 | `make test-trk_err_seq`, `make test-trk_gap_tic_lanes` |
 | worst loop engine cycles of one update (LOAD.UPDATE) | 75 | at most 128 | `make test-trk_multi` |
 | CORDIC against atan2 at full scale, 65,536 angles | within 2 LSB (worst 0.63 LSB) | 2 LSB | `make test-trk_cordic_2lsb` |
 | one channel at 45 dB-Hz with 100 Hz and 0.2 chip handover errors, example 1 ms sets | TRACK reached (model at 160 ms), the RTL equal to the model throughout | | `make test-trk_single` |
@@ -164,22 +165,30 @@ Measured results of the bank, each with the make target that measured it:
 | loss of signal, 35 to 50 dB-Hz, signal off 300 ms after the first TRACK, 20 trials (seeds 7501 to 7520), model | LOST (WEAK) in every trial, 103 ms to 136 ms after the stop, none before it | within 239 ms (interface datasheet, 4.3) | `make accept-trk-lost` |
 | LOST while a 35 dB-Hz signal is present, steady-state trials, model | 1 of 24 (seed 7218, handover error -243.8 Hz, LOST from PULL_IN without reaching TRACK) | never | `make accept-trk-steady` |
 | double-precision correlator sums against NumPy, 13 integrations | largest difference 1.5e-7 | | `make test-trk_numpy` |
-| standard cells of the bank, SRAM macros excluded | 40,276 | under 30,000 | `make synth-trk` |
+| standard cells of the bank, SRAM macros excluded | 39,075 | under 30,000 | `make synth-trk` |
 | worst slow-corner setup slack at 65.472 MHz, netlist before placement | +4.59 ns | no negative slack | `make synth-trk` |
-| deliberate test bugs (mutants) of the bank | 27 of 30 killed, 1 proved equivalent by eqy (T18), 2 open (T31, T50), none waived | every row killed or proved, at most two waived | `make mutants-trk` |
+| deliberate test bugs (mutants) of the bank | 28 of 30 killed, 2 proved equivalent (T18 by eqy, T31 by a SymbiYosys miter of the loop sequencer), none waived, none open | every row killed or proved, at most two waived | `make mutants-trk` |
+| RTL line and branch coverage over the 28 top-level tests, after listed exclusions | 100% (432 of 432) and 99.7% (645 of 647), 99.1% and 98.9% before | 90% | `make coverage-trk` |
+| cover points of the bank | 43 of 43 hit | every point hit | `make coverage-trk` |
+| block buffer never writes the half being read, and flags an overrun instead | proved by k-induction (depth 4) at 4 channels with blocks of 1 and 4 words and at 48 channels and 128 words, whole bank with free ports | SymbiYosys proof at reduced size | `make formal-trk-buf` |
+| one user of each of the five RAM ports in any cycle | proved by k-induction (depth 4) at the same sizes | SymbiYosys proof at reduced size | `make formal-trk-buf` |
+| every integration handed to the loop engine yields exactly one report, in order, or a counted drop | proved by k-induction (depth 10) at 4 channels and report FIFO depths 4 and 64, loop engine and registers with a free correlator | SymbiYosys proof at reduced size | `make formal-trk-flow` |
+| update rule: no control row read of a channel with an integration offered or under update | proved by k-induction (depth 8) at 4 channels, loop engine with free neighbours | SymbiYosys proof at reduced size | `make formal-trk-flow` |
+| synthesized netlist started from X | pready and irq low in reset, pready, pslverr and irq known in every cycle after the release, ID read in the first cycle allowed, every register at its header reset value | every control output known after reset | `make test-gl_trk_reset_x` |
+| synthesized netlist, one channel at 45 dB-Hz from START over 13 ms, seed 101 | 13 reports, 5 measurement sets and all CHAN_STATUS and CMD_ERR words equal to the model (1,939 checks, about 10 minutes in Icarus) | the netlist passes one top-level test | `make test-gl_trk_single` |
 
 The performance figures are those of the bit-exact model. They carry over to the RTL as far as the short runs above, in which the RTL matched the model bit for bit.
 
-The cells per unit from `make synth-trk`, before and after the second area rework, are listed below. The coefficient sets moved from the registers unit into rows of the loop state RAM.
+The cells per unit from `make synth-trk` are listed below, before and after the second area rework and now, after the lanes' unused second accumulator bank was removed. The coefficient sets moved from the registers unit into rows of the loop state RAM in the second rework.
 
-| unit | before | after |
-|---|---|---|
-| correlator slot control, TIC, snapshot, queue and code generators (ga_trk_corr and its modules outside the lanes) | 12,474 | 7,794 |
-| correlator lanes (ga_trk_corr_lanes and ga_trk_lane_*) | 15,947 | 13,493 |
-| loop engine (ga_trk_loop and its modules) | 14,836 | 13,975 |
-| registers (ga_trk_regs and its modules) | 8,744 | 4,340 |
-| block buffer, reset synchronizer, RAM wrappers | 674 | 674 |
-| total | 52,675 | 40,276 |
+| unit | before | after | now |
+|---|---|---|---|
+| correlator slot control, TIC, snapshot, queue and code generators (ga_trk_corr and its modules outside the lanes) | 12,474 | 7,794 | 7,837 |
+| correlator lanes (ga_trk_corr_lanes and ga_trk_lane_*) | 15,947 | 13,493 | 12,245 |
+| loop engine (ga_trk_loop and its modules) | 14,836 | 13,975 | 13,986 |
+| registers (ga_trk_regs and its modules) | 8,744 | 4,340 | 4,333 |
+| block buffer, reset synchronizer, RAM wrappers | 674 | 674 | 674 |
+| total | 52,675 | 40,276 | 39,075 |
 
 The first complete RTL of the bank synthesized to 80,373 cells.
 
@@ -208,17 +217,21 @@ Each line names an open item and its reason.
 - The invariants that close the bank proof encode the current pipeline schedule of the transform engine, so a retimed engine makes the proof undecided (a failure) until they are updated.
 - The specification says a job without a usable capture ends at once with NO_CAPTURE but gives no cycle figure. `make test-top_abort_units` sees the result written 4 cycles after the push, and the tests allow up to 1,000 cycles.
 - RES_* reads reach the 4-wait-state limit of the specification when they meet a result write and a job take, which leaves no margin.
-- The tracking bank synthesizes to 40,276 standard cells against the limit of 30,000 (`make synth-trk`), after two area reworks: correlator slot control 7,794, lanes 13,493, loop engine 13,975, registers 4,340. The second rework kept each field of a slot's state once, found the one chip change of each word instead of every lane position, moved the coefficient sets into loop state RAM rows and worked the loop engine's queue entries in place. Further steps that were seen but not made: the lanes still hold a second accumulator bank that the sequential slots no longer use (about 800 cells), the loop engine's multiplier, CORDIC and divider could share one iterative adder, the correlator's 213-bit queue register could go if the lanes held their integration until it is taken, and the registers unit copies a command that the loop engine could read from the staging registers.
+- The tracking bank synthesizes to 39,075 standard cells against the limit of 30,000 (`make synth-trk`): correlator slot control 7,837, lanes 12,245, loop engine 13,986, registers 4,333. Two area reworks were made, and then the lanes' unused second accumulator bank was removed (1,201 cells). The second rework kept each field of a slot's state once, found the one chip change of each word instead of every lane position, moved the coefficient sets into loop state RAM rows and worked the loop engine's queue entries in place. Further steps that were seen but not made: the loop engine's multiplier, CORDIC and divider could share one iterative adder, the correlator's 213-bit queue register could go if the lanes held their integration until it is taken, and the registers unit copies a command that the loop engine could read from the staging registers. Together they are not expected to remove the remaining 9,000 cells.
 - The tracking bank has no layout, no gate-level test, no coverage measurement and no formal proof yet. `make pnr`, `make gl`, `make coverage` and `make formal` cover the acquisition engine only, and syn/trk/config.mk holds the synthesis settings only.
 - The performance runs of the tracking bank miss three of their five figures with the example sets (`make accept-trk`): pull-in 94% against 95%, steady-state carrier phase error 16.4 deg against 10 deg and code error 0.0511 chip against 0.05 chip, with one LOST while the signal was present, and TRACK dropped once in 5 of 20 dynamics trials. The fixed-point loss and loss-of-signal figures are met.
 - The 1 ms sets were retuned twice within the loop design formulas of doc/trk_design.rst section 7. The first sets had a four-quadrant FLL, which the navigation bit edges kick by about 13 Hz, and a third-order PLL and second-order FLL in PULL_IN, whose rate integrator winds up during pull-in and makes the tracking PLL slip after TRACK is entered. With them 79 of 100 pull-in trials reached TRACK within 500 ms (`make accept-trk-pullin` before its false-lock check) and the steady-state carrier error was 38.1 deg (`make accept-trk-steady`). The first retune made the FLL two-quadrant and varied the PLL and FLL bandwidths, on copies of the harness with the sets overridden. It brought pull-in to about 95% but left the steady-state carrier error near 38 deg, so it was not kept. The sets of section 7 are the second retune. The 20 ms sets were not changed and are not measured.
 - The remaining pull-in misses are false locks about 500 Hz off the truth from handover errors above 210 Hz, where the two-quadrant FLL of 1 ms integrations has its limit of 250 Hz. The steady-state and dynamics misses come mostly from channels that leave TRACK for PULL_IN. At 35 dB-Hz and 1 ms the phase lock ratio of the lock detector is estimated at about 0.78 against COS_THR of 0.6, so noise or a transient after TRACK is entered can fail 50 consecutive tests, and the lock detector settings were not retuned.
 - The performance runs use the 1 ms sets only, one channel and one signal per trial, noise at the quantizer threshold and a Doppler rate constant from the first sample. The fixed-point loss figure is taken over the trials in which both models reach TRACK within 3 s (19 of 24), because the double-precision model's pull-in differs. The short top-level runs of the scenarios check bit-exactness for 240 ms to 300 ms and do not judge the figures, so the figures carry over to the RTL only as far as those runs.
 - In the error tests a CMD refused with pslverr is counted as a CMD_BUSY refusal from its timing alone, and for channel 47 no command is written between a block handover and the read of its rows with its sample in the block just handed over, because the model always judges it against the later block. The overrun test's comparison is exact only when every entry pending at the overrun is an integration, which is how the test is built. The saturated accumulator case uses a noiseless 95 dB-Hz signal, because constant input cannot reach the limit.
-- After an overrun the correlator clears its queue register, and the loop engine drops an entry it had started but not yet taken. A snapshot dropped this way leaves a partial measurement set with SEQ odd, which no test covers.
+- After an overrun the correlator clears its queue register, and the loop engine drops an entry it had started but not yet taken. A snapshot withdrawn from the queue this way, which leaves a partial measurement set with SEQ odd, is tested in `make test-trk_gap_ovr_snap`. An entry that the loop engine had started when the overrun came is not tested, because the model's overrun cut is exact only for integrations, and it is the one reachable branch that coverage leaves unreached besides the divider's zero divisor.
 - trk_multi eases the phase lock test (COS_THR 100 and a pull-in LOCK_N of 5) so that all 48 channels reach TRACK in its run time, and its second channels on the same signals use 1 ms integrations only. With the example sets several channels took up to 600 ms or did not reach TRACK, in line with the steady-state miss above.
-- trk_traffic checks each register write under traffic against every placement that interface datasheet 3.4 allows, but commands inside such a window and a START within 200 cycles of an IF_WORD or COEF write are not modelled and not issued, and a TIC arm and a COEF write to an unused set are applied where the model puts them. The update-rule check is paused inside a window.
-- Two tracking bank mutants survive with neither a kill nor a proof and are listed in dv/mutants/open.txt: T31 (the upper RAM word ORed into the registers unit's read data) and T50 (the add or subtract choice of the second division step of a lane bound). The table was refilled after the rework: 27 of its 30 rows pointed at lines that are gone, they left it, and 27 rows were drawn with dv/mutants/draw_mutants across the reworked files.
-- The correlator's snapshot is exact for code words below 2^30 and the lanes need the upper half of the code word at or below 4,369. The code word range of the interface datasheet keeps both. The correlator's checker reads internal signals of the lanes, so a rework of the lanes must update its bind. The worst LOAD.BLOCK with a TIC in lanes 14 and 15 was not measured.
+- trk_traffic checks each register write under traffic against every placement that interface datasheet 3.4 allows, and trk_gap_win_cmd issues commands inside IF_WORD windows and a START within 200 cycles of an IF_WORD or SPACING write, which the model replays with either value. The bank took the value in write order every time, so the other outcome that the datasheet allows was never exercised. Commands inside RPT_EN and TIC_HI windows are not issued, a TIC arm and a COEF write to an unused set are applied where the model puts them, and the update-rule check is paused inside a window.
+- The correlator's snapshot is exact for code words below 2^30 and the lanes need the upper half of the code word at or below 4,369. The code word range of the interface datasheet keeps both. The correlator's checker reads internal signals of the lanes, so a rework of the lanes must update its bind.
+- LOAD.BLOCK with every epoch and the TIC in one block exceeds the design estimate of 7,664 cycles (doc/trk_design.rst section 8), which leaves out the snapshot accesses: 7,645 in `make test-trk_gap_tic_lanes` and up to 7,765 on eleven further seeds of the same test run outside the suite. Every figure is under the 8,192 of one block.
+- The tracking bank proofs leave parts to simulation. The buffer and RAM port proof models the whole bank with free ports but applies reset in the first cycle only, and its covers run on fixed APB and sample traces at 4 channels and one word per block, because a free search did not reach them. The report proof replaces the correlator by free inputs, so the order in which the correlator makes its entries rests on ga_trk_corr_sva in simulation, and it cuts the RAM read data, so the report words read over RPT_LO and RPT_HI rest on ga_trk_regs_sva. The update rule is proved for integrations, and for START_DONE, STOP_DONE, LATE and commands it is checked in simulation only. Both flow proofs run at 4 channels, their covers in a narrowed environment, and DROP_COUNT saturation is never covered. The invariants of all three name internal registers, so an RTL change in those units leaves a proof failing until they are updated.
+- For the buffer and control RAMs, whose ports are shared through an arbiter, the proof shows that one request is served in a cycle. Both units do request in one cycle there, as the covers show. The other three RAMs never see two requests in one cycle.
+- Several cover points of the bank are thin: c_reset_running has 1 hit, c_cmd_state 2, and c_tic_arm_at_copy and c_tic_skipped rest on timing sweeps of trk_cov_tic alone, so a retimed RTL can lose them (the target then fails). The checker cover c_saturate of the lane accumulators (the early in-phase sum at its limit) is never hit, because it needs the early replica held on the code edge, and it is listed but not judged. Three coverage exclusions rest on reasoning, not proof: the LATE entry of a stopped channel and the two LOAD counters held at their maximum.
+- The gate-level test of the bank keeps its channel in PULL_IN over 13 ms at one sample per cycle. TRACK, LOST, commands other than START, windows, writes under traffic, overrun and a full FIFO are not run on the netlist. `make synth-trk` fails on its cell limit after it has written the netlist, and `make gl-trk` then simulates that netlist all the same.
 - The tracking model prints a warning when a sample and a CMD write land in the same cycle, because the testbench passes the count of the last sample before that cycle (interface datasheet 5.5) while the model has already taken that cycle's sample. The results are unaffected.
 - `make ci` took 24 minutes on 8 cores (`.ci/run` on a clean clone with an empty HOME), within the half hour it aims at. Its tests run side by side, and coverage, formal and the mutant runs of both blocks follow them one after another.
