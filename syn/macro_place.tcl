@@ -8,6 +8,7 @@ set core  [$block getCoreArea]
 set core_x [expr {double([$core xMin]) / $dbu}]
 set core_y [expr {double([$core yMin]) / $dbu}]
 set core_top [expr {double([$core yMax]) / $dbu}]
+set core_right [expr {double([$core xMax]) / $dbu}]
 
 set gap 40.0
 
@@ -18,7 +19,9 @@ set gap 40.0
 # lower row MX, both with their pins towards the standard cells between them.
 # The rows come from the block's file named by GA_MACRO_ROWS, which sets
 # upper_row and lower_row: each entry is a master and the part of the
-# instance path that picks it out.
+# instance path that picks it out. A rows file may also set
+# lower_row_right to end the lower row at the right core edge.
+set lower_row_right 0
 source $::env(GA_MACRO_ROWS)
 
 proc find_macro { block master_name part } {
@@ -66,6 +69,13 @@ foreach {master_name part} $upper_row {
 }
 
 set x $core_x
+if { $lower_row_right } {
+  set x [expr {$core_right + $gap}]
+  foreach {master_name part} $lower_row {
+    set inst [find_macro $block $master_name $part]
+    set x [expr {$x - double([[$inst getMaster] getWidth]) / $dbu - $gap}]
+  }
+}
 foreach {master_name part} $lower_row {
   set inst [find_macro $block $master_name $part]
   set width [expr {double([[$inst getMaster] getWidth]) / $dbu}]
