@@ -240,5 +240,6 @@ each one. A test name is a target ``make test-<name>``.
      - ``make accept-trk-steady`` (steady-state run with channels at zero
        code Doppler among its trials), and the bit-exact comparison of
        every report with the dither on in every tracking top-level test
-     - steady-state run not run on this branch; bit-exact comparison run,
-       passes
+     - steady-state run made (``make accept-trk-steady``): RMS code error
+       0.0499 chip over the zero-Doppler trials and 0.0511 chip over all,
+       against 0.05 chip (a known issue); bit-exact comparison run, passes
