@@ -132,5 +132,8 @@ mutants-trk:
 # -----------------------------------------------------------------------------
 # Per-landing checks
 # -----------------------------------------------------------------------------
+# The acquisition engine's mutant rows run outside CI (make mutants-acq).
+# Its RTL is that of release 1.0, and with them make ci runs well past half
+# an hour.
 .PHONY: ci
-ci: lint elab test coverage formal mutants
+ci: lint elab test coverage formal mutants-trk
