@@ -1441,7 +1441,7 @@ induction step, because their base-case traces are longer than the depth.
 8.7 Gate-level tests
 --------------------
 
-The netlist of ``make synth-trk`` (40,274 standard cells and five
+The netlist of ``make synth-trk`` (39,075 standard cells and five
 RM_IHPSG13_1P_256x64_c2_bm_bist macros) is simulated in Icarus Verilog 13
 with the standard-cell and SRAM macro models of the PDK. As for ga_acq
 (3.7), the models are read without their specify blocks, so the tests
@@ -1491,18 +1491,19 @@ sample, so the START is in time and the bank must match the model exactly.
 It fails unless it has read all of the model's reports and sets.
 
 The results are listed below. The run times are wall times of Icarus on
-the shared 8-core machine under a load of about 25.
+an otherwise idle 8-core machine.
 
 =================  =======  ======  ========================  ========
 test               cycles   checks  compared with the model   run time
 =================  =======  ======  ========================  ========
-gl_trk_reset_x     5,407    4,919   none (reset values)       12 s
-gl_trk_single      218,705  1,939   13 reports (12 prompt),   603 s
+gl_trk_reset_x     5,407    4,919   none (reset values)       7 s
+gl_trk_single      218,705  1,939   13 reports (12 prompt),   526 s
                                     5 sets, 48 CHAN_STATUS
 =================  =======  ======  ========================  ========
 
-The figures were measured with ``make gl-trk``, which took 10 minutes 21
-seconds with the build of the testbench. The channel stays in PULL_IN over the 13 ms, so TRACK,
+The figures were measured with ``make gl-trk``, which took 9 minutes 49
+seconds with the synthesis and the build of the testbench. The channel
+stays in PULL_IN over the 13 ms, so TRACK,
 LOST, commands other than START, overrun and a full report FIFO are not
 run on the netlist. The assertions of the Verilator testbench do not run
 on it either.

@@ -180,7 +180,7 @@ Measured results of the bank, each with the make target that measured it:
 | layout: nets routed, router DRC violations | 46,151 of 46,151, 0 | every net routed, no violation | `make pnr-trk` |
 | layout: worst setup slack, slow and fast corner | +1.143 ns, +4.407 ns | no negative slack | `make pnr-trk` |
 | layout: worst hold slack, slow and fast corner | +0.470 ns, +0.136 ns | no negative slack | `make pnr-trk` |
-| synthesized netlist, one channel at 45 dB-Hz from START over 13 ms, seed 101 | 13 reports, 5 measurement sets and all CHAN_STATUS and CMD_ERR words equal to the model (1,939 checks, about 10 minutes in Icarus) | the netlist passes one top-level test | `make test-gl_trk_single` |
+| synthesized netlist, one channel at 45 dB-Hz from START over 13 ms, seed 101 | 13 reports, 5 measurement sets and all CHAN_STATUS and CMD_ERR words equal to the model (1,939 checks, 526 s in Icarus) | the netlist passes one top-level test | `make test-gl_trk_single` |
 
 The performance figures are those of the bit-exact model. They carry over to the RTL as far as the short runs above, in which the RTL matched the model bit for bit.
 
