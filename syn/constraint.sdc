@@ -6,11 +6,12 @@ current_design ga_acq
 
 set clk_period 15.27
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty -setup 0.3 [get_clocks clk]
 
-# Hold is checked on one clock edge at launch and capture, where cycle jitter
-# does not apply, so it carries skew margin only.
-set_clock_uncertainty -hold 0.1 [get_clocks clk]
+# Setup and hold carry the same 0.3 ns. The final timing is taken after
+# clock tree synthesis with propagated clocks, so clock skew is computed, and
+# no derate is set: for hold the uncertainty is the whole allowance for
+# on-chip variation between the launch and capture clock paths.
+set_clock_uncertainty 0.3 [get_clocks clk]
 
 # Ports
 # rst_n is asynchronous and synchronized inside, so it is not timed.

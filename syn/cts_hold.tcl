@@ -5,11 +5,11 @@
 # The routed extraction took up to 0.44 ns of hold slack from SRAM inputs on
 # long nets at the fast corner against the placement estimate. The macro
 # inputs are therefore repaired once more with 0.4 ns more hold uncertainty
-# at the macro clock pins than the SDC gives, which is removed before the
-# constraints are written.
+# at the macro clock pins than the 0.3 ns of the SDC, which is removed before
+# the constraints are written.
 set macro_clocks [get_pins -of_objects \
   [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13_*"] -filter "name == A_CLK"]
-set_clock_uncertainty -hold 0.5 $macro_clocks
+set_clock_uncertainty -hold 0.7 $macro_clocks
 
 estimate_parasitics -placement
 repair_timing -hold -setup_margin $::env(SETUP_SLACK_MARGIN) \
