@@ -150,7 +150,6 @@ module ga_trk_loop_seq #(
   assign nx_track    = (nx_state_q == GA_TRK_ST_TRACK);
   assign eng_kind    = eng_kind_q;
   assign eng_cmd     = eng_cmd_q;
-  assign write_run   = (eng_state_q == ENG_WRITE);
 
   // ---------------------------------------------------------------------------
   // Queue
@@ -327,10 +326,15 @@ module ga_trk_loop_seq #(
   wire [STATE_W-1:0] lock_state = lost ? GA_TRK_ST_LOST :
       (flip ? (sel_track ? GA_TRK_ST_PULL_IN : GA_TRK_ST_TRACK) : sel_state);
 
-  // An idle engine drops an INT of a channel that is no longer running and
-  // an unknown entry, without regard to corr_q_valid.
+  // An idle engine drops, without regard to corr_q_valid, an INT of a
+  // channel that is no longer running, a START_DONE, STOP_DONE or LATE of a
+  // channel that is no longer live, and an unknown entry. A channel made
+  // LOST by an INT can still have a command entry behind it in the queue.
+  wire head_chan_entry = (head_type <= GA_TRK_Q_LATE);
   wire idle_drop = eng_idle && !ovr_req_q && !cmd_start && seq_go &&
       (((head_type == GA_TRK_Q_INT) && !running(
+      sel_state
+  )) || (head_chan_entry && stopped(
       sel_state
   )) || (head_type > GA_TRK_Q_SET_DONE));
 
@@ -448,13 +452,8 @@ module ga_trk_loop_seq #(
               err_set   = 1'b1;
               err_code  = GA_TRK_ERR_LATE;
               err_chan  = head_chan;
-              if (running(sel_state)) begin
-                nx_state  = GA_TRK_ST_LOST;
-                nx_reason = GA_TRK_RS_LATE;
-              end else if (sel_state == GA_TRK_ST_WAIT) begin
-                nx_state  = GA_TRK_ST_IDLE;
-                nx_reason = GA_TRK_RS_LATE;
-              end
+              nx_state  = running(sel_state) ? GA_TRK_ST_LOST : GA_TRK_ST_IDLE;
+              nx_reason = GA_TRK_RS_LATE;
               write_go  = 1'b1;
               ctl_first = 2'd1;
               ctl_last  = 2'd2;
@@ -576,6 +575,10 @@ module ga_trk_loop_seq #(
   reg entry_popped_q;
   wire entry_gone = eng_entry_q && !eng_idle && (eng_state_q != ENG_OVR) && !entry_popped_q &&
       !corr_q_valid;
+
+  // A row write stops in the cycle its entry vanishes, because the
+  // interlock no longer holds the channel from the correlator then.
+  assign write_run = (eng_state_q == ENG_WRITE) && !entry_gone;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
