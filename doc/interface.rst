@@ -80,7 +80,10 @@ the capture invalid. RAM contents are not cleared and are never used
 before they are written again. An APB access whose setup phase falls on
 the first cycle after the release completes without wait states. A sample
 on that cycle is ignored like any sample outside a capture, because reset
-leaves no job to run.
+leaves no job to run. An access whose access phase is under way when
+``rst_n`` falls is held with ``pready`` low and completes against the
+registers as reset in the second cycle after the release, with the wait
+states of 2.3 for a ``RES_*`` read.
 
 3 Registers
 ===========
@@ -129,7 +132,8 @@ ID          31:16    BLOCK        block code, 0x4741
 ID          15:8     MAJOR        major version, 1
 ID          7:0      MINOR        minor version, 0
 CTRL        0        ABORT        1 requests an abort, 0 has no effect
-STATUS      0        BUSY         a job has been taken and has no result yet
+STATUS      0        BUSY         a job has been taken and its result is not
+                                  yet in the FIFO
 STATUS      1        ABORT_BUSY   an abort is in progress
 STATUS      2        CAP_VALID    a valid capture is held
 STATUS      6:3      CAP_LEN      length of the valid capture in ms, or 0
@@ -164,7 +168,9 @@ RES_TAG_HI  15:0     TAG          time tag bits 47:32
 The carrier word of Doppler ``f`` Hz is ``f * 2^32 / 2.048e6``, so one bin
 of 500 Hz is 2^20. The front end registers are latched with the first
 sample of a capture, and writing them later in the capture affects the
-next capture. ``CAP_LEN`` reads 0 while ``CAP_VALID`` is clear.
+next capture. ``CAP_LEN`` reads 0 while ``CAP_VALID`` is clear. In every
+read of ``STATUS``, ``QUEUED + BUSY + RESULTS`` equals the jobs accepted
+since reset less the results popped.
 
 4 Operation
 ===========
@@ -191,8 +197,10 @@ engine never waits on a full result FIFO.
 The engine takes the head job when it is idle and runs it as follows.
 
 1. With ``CAPTURE`` set, the capture is invalidated and ``LEN`` ms are
-   captured from the sample port. Capture waits for samples with no
-   time-out.
+   captured from the sample port. The capture starts with the first sample
+   transferred 3 or more cycles after the cycle in which the job is taken,
+   and the time tag names that sample (4.2). Capture waits for samples with
+   no time-out.
 2. With ``CAPTURE`` clear and no valid capture of at least ``LEN`` ms, the
    job ends at once with status NO_CAPTURE.
 3. The code spectrum of ``G2_INIT`` is computed.
@@ -297,7 +305,9 @@ result write and a ``RES_*`` read                 the write goes first, the
                                                   the FIFO held a result,
                                                   else the pop is refused
 ``IRQ_STATUS`` clear and its event on one cycle   the bit stays set
-front end register write during a capture         used by the next capture
+front end register write during a capture         used by the next capture,
+                                                  also when written on the
+                                                  cycle of its first sample
 abort acting on the cycle a job would be taken    the job stays queued and
                                                   ends ABORTED
 ================================================  ==========================
