@@ -466,5 +466,6 @@ each capture the true cell is the injected code phase in the bin nearest
 the injected Doppler. Its detection statistic is the true cell's value
 minus the mean of the bin's values outside the exclusion range, divided by
 their standard deviation. The statistic is averaged over the captures of
-each chain before conversion to dB, and the loss is the double chain's
-mean over the fixed-point chain's, in dB, reported with its standard error.
+each chain. The loss is the ratio of the double chain's mean to the
+fixed-point chain's, given in dB as 20 log10 of that ratio and reported
+with its standard error.
