@@ -57,6 +57,10 @@ backpressure. The nominal rate is 16.368 Msps, one sample in four cycles,
 and any pattern up to one sample per cycle is accepted. Samples are taken
 only while ``CTRL.ENABLE`` is set and the bank is not halted by an overrun.
 ``fe_count`` must step by one from each accepted sample to the next.
+Sample counts are compared as unsigned 48-bit numbers without wrap. A
+command or a TIC written before ``fe_count`` wraps (about 199 days at
+16.368 Msps) for a count after the wrap is therefore judged too late or
+behind.
 
 Accepted samples are grouped into blocks of 2,048. Block 0 starts with the
 first sample accepted after ``CTRL.ENABLE`` is set, and the start count of
@@ -110,7 +114,7 @@ states. A sample on that cycle is ignored, because reset clears
 
 The registers are listed below. Offsets are byte addresses. Bits not
 listed read as zero and ignore writes. A write to a read-only register is
-ignored without an error.
+ignored without an error, and CMD reads as zero without an error.
 
 =======  ================  ====  ===========  ================================
 offset   name              type  reset        description
@@ -170,7 +174,7 @@ IF_WORD        31:0     IF            carrier word of the IF, signed
 TIC_PERIOD     31:0     PERIOD        0 for a single TIC, else 2,048 or more
 IRQ_STATUS     0        RPT           a report was pushed
 IRQ_STATUS     1        SET           a measurement set is complete
-IRQ_STATUS     2        STATE         a channel changed state
+IRQ_STATUS     2        STATE         a report with CHANGE set was made
 IRQ_STATUS     3        CMDERR        a command error was recorded
 IRQ_STATUS     4        OVF           a report was dropped
 IRQ_STATUS     5        OVR           block buffer overrun
@@ -496,8 +500,8 @@ listed below.
 =======  ==========  ==========================================================
 bits     field       meaning
 =======  ==========  ==========================================================
-15:0     IP          prompt in-phase sum / 256, saturated, signed
-31:16    QP          prompt quadrature sum / 256, saturated, signed
+15:0     IP          prompt in-phase sum >>> 8, signed
+31:16    QP          prompt quadrature sum >>> 8, signed
 50:32    EPOCH       bits 18:0 of the epoch count at the integration end
 51       CHANGE      the channel changed state with this report
 52       PROMPT      1 for a prompt report, 0 for a state report
