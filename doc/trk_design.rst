@@ -372,9 +372,9 @@ A gain term of gain g (unsigned 16 bits), shift S and discriminator x
 
    term(g, S, x) = (g x x + (S > 0 ? 2^(S-1) : 0)) >>> S,
 
-from a 32-bit signed product. Integrators are 48-bit signed in 2^-48
-cycle or chip per sample and saturate at -2^47 and 2^47 - 1 on every
-write.
+from a 32-bit signed product, with the sum taken exactly. Integrators
+are 48-bit signed in 2^-48 cycle or chip per sample and saturate at -2^47
+and 2^47 - 1 on every write.
 
 4.4 Carrier filter
 ------------------
@@ -394,8 +394,9 @@ intermediate saturation, in 50 bits.
 ---------------
 
 The carrier aiding is a = floor(dc x 2788937 / 2^32), with dc the carrier
-word minus IF_WORD as a signed 32-bit difference, since 2788937 is
-2^32 / 1540 rounded. With cd the code integrator,
+word made by this update (4.4) minus IF_WORD as a signed 32-bit
+difference, since 2788937 is 2^32 / 1540 rounded. With cd the code
+integrator,
 
    cd' = sat(cd + term(D2, SD2, e))
    w   = ((cd + cd') >>> 1) + term(D1, SD1, e)
