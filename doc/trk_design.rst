@@ -288,17 +288,17 @@ handshake and stalls while the queue is full. The entries of one slot are
 queued in the order of their samples, and the slot's SNAP comes after
 every other entry of the slot. The entry types are listed below.
 
-=========  ====  ==============================================================
-type       code  payload
-=========  ====  ==============================================================
-INT        0     channel, CONFIG flag, epoch, IE, QE, IP, QP, IL, QL
-START_DONE 1     channel
-STOP_DONE  2     channel
-LATE       3     channel
-SNAP       4     channel, epoch_s, chip, code_frac, cycles, phase, carrier
-                 word, code word
-SET_DONE   5     none
-=========  ====  ==============================================================
+==========  ====  =============================================================
+type        code  payload
+==========  ====  =============================================================
+INT         0     channel, CONFIG flag, epoch, IE, QE, IP, QP, IL, QL
+START_DONE  1     channel
+STOP_DONE   2     channel
+LATE        3     channel
+SNAP        4     channel, epoch_s, chip, code_frac, cycles, phase, carrier
+                  word, code word
+SET_DONE    5     none
+==========  ====  =============================================================
 
 4 Loop engine
 =============
@@ -360,7 +360,7 @@ mE and mL the early and late magnitudes, n = mE - mL and s = mE + mL, the
 DLL discriminator is
 
    e = 0                                   if s = 0
-   e = sign(n) x min(32767, floor(|n| x 2^15 / s))   otherwise,
+   e = sign(n) x min(32767, floor(abs(n) x 2^15 / s))   otherwise,
 
 formed by a shift-subtract divider of 16 steps.
 
