@@ -288,17 +288,17 @@ handshake and stalls while the queue is full. The entries of one slot are
 queued in the order of their samples, and the slot's SNAP comes after
 every other entry of the slot. The entry types are listed below.
 
-=========  ====  ==============================================================
-type       code  payload
-=========  ====  ==============================================================
-INT        0     channel, CONFIG flag, epoch, IE, QE, IP, QP, IL, QL
-START_DONE 1     channel
-STOP_DONE  2     channel
-LATE       3     channel
-SNAP       4     channel, epoch_s, chip, code_frac, cycles, phase, carrier
-                 word, code word
-SET_DONE   5     none
-=========  ====  ==============================================================
+==========  ====  =============================================================
+type        code  payload
+==========  ====  =============================================================
+INT         0     channel, CONFIG flag, epoch, IE, QE, IP, QP, IL, QL
+START_DONE  1     channel
+STOP_DONE   2     channel
+LATE        3     channel
+SNAP        4     channel, epoch_s, chip, code_frac, cycles, phase, carrier
+                  word, code word
+SET_DONE    5     none
+==========  ====  =============================================================
 
 4 Loop engine
 =============
@@ -360,7 +360,7 @@ mE and mL the early and late magnitudes, n = mE - mL and s = mE + mL, the
 DLL discriminator is
 
    e = 0                                   if s = 0
-   e = sign(n) x min(32767, floor(|n| x 2^15 / s))   otherwise,
+   e = sign(n) x min(32767, floor(abs(n) x 2^15 / s))   otherwise,
 
 formed by a shift-subtract divider of 16 steps.
 
@@ -372,9 +372,9 @@ A gain term of gain g (unsigned 16 bits), shift S and discriminator x
 
    term(g, S, x) = (g x x + (S > 0 ? 2^(S-1) : 0)) >>> S,
 
-from a 32-bit signed product. Integrators are 48-bit signed in 2^-48
-cycle or chip per sample and saturate at -2^47 and 2^47 - 1 on every
-write.
+from a 32-bit signed product, with the sum taken exactly. Integrators
+are 48-bit signed in 2^-48 cycle or chip per sample and saturate at -2^47
+and 2^47 - 1 on every write.
 
 4.4 Carrier filter
 ------------------
@@ -394,8 +394,9 @@ intermediate saturation, in 50 bits.
 ---------------
 
 The carrier aiding is a = floor(dc x 2788937 / 2^32), with dc the carrier
-word minus IF_WORD as a signed 32-bit difference, since 2788937 is
-2^32 / 1540 rounded. With cd the code integrator,
+word made by this update (4.4) minus IF_WORD as a signed 32-bit
+difference, since 2788937 is 2^32 / 1540 rounded. With cd the code
+integrator,
 
    cd' = sat(cd + term(D2, SD2, e))
    w   = ((cd + cd') >>> 1) + term(D1, SD1, e)
