@@ -797,6 +797,19 @@ trk_gap_coef_wait     COEF writes and reads of a set that no channel uses,
                       48 integrations and a TIC of one block. Every word
                       read back and the wait states of every COEF access
                       within 210
+trk_gap_lost_cmd      set 3 with LOST_N 3 and PWR_THR 65,535, so the third
+                      integration makes a channel LOST (WEAK). A STOP in time
+                      three samples after that epoch on channel 30, then one
+                      sample after it and further off on other channels,
+                      placed from a TIC snapshot (INT, then STOP_DONE in one
+                      slot), and on the epoch (no INT, IDLE). A STOP and a
+                      CONFIG before a - 4,096 written just after the channel's
+                      rows are read for the block of that INT, with the next
+                      block handed over as the INT is taken (LATE right behind
+                      the INT). The model holds that block and takes the
+                      command first. Each entry dropped: CHAN_STATUS LOST
+                      (WEAK), no state report, CMD_ERR clear, every report
+                      against the model, and each case seen in the queue
 trk_cov_limits        six channels on noise with full loop gains, no gain
                       shifts and LOST_N 0, started with the carrier word
                       next to the top and the bottom of its range and the

@@ -46,6 +46,40 @@ always @(negedge clk) begin
   end else coef_wait_run = 0;
 end
 
+// Queue entries the loop engine takes, the correlator's control row reads and
+// the command takes, by the names of the unit handshakes (design
+// specification 9.1), sampled in the middle of the cycle
+typedef struct {
+  longint at;
+  int     block;
+  int     kind;
+  int     chan;
+} q_take_t;
+
+q_take_t q_takes[$];
+bit      q_log = 1'b0;
+int      handovers = 0;
+longint  handover_at = -1;
+longint  ctl_read_at[GA_TRK_CHANNELS];
+longint  cmd_take_at = -1;
+int      cmd_take_chan = -1;
+
+always @(negedge clk) begin
+  if (mon_on) begin
+    if (u_dut.buf_blk_valid) begin
+      handovers++;
+      handover_at = cycle;
+    end
+    if (q_log && u_dut.corr_q_valid && u_dut.loop_q_ready)
+      q_takes.push_back('{cycle, handovers, int'(u_dut.corr_q_type), int'(u_dut.corr_q_chan)});
+    if (u_dut.corr_ctl_req && u_dut.loop_ctl_gnt) ctl_read_at[u_dut.corr_ctl_addr[7:2]] = cycle;
+    if (u_dut.regs_cmd_valid && u_dut.loop_cmd_ready) begin
+      cmd_take_at   = cycle;
+      cmd_take_chan = int'(u_dut.regs_cmd_chan);
+    end
+  end
+end
+
 class trk_tests_gap extends trk_tests_mut;
 
   task run(string name);
@@ -56,6 +90,7 @@ class trk_tests_gap extends trk_tests_mut;
       "trk_gap_tic_limits": test_gap_tic_limits();
       "trk_gap_drop":       test_gap_drop();
       "trk_gap_coef_wait":  test_gap_coef_wait();
+      "trk_gap_lost_cmd":   test_gap_lost_cmd();
       default:              super.run(name);
     endcase
   endtask
@@ -867,6 +902,395 @@ class trk_tests_gap extends trk_tests_mut;
     check(coef_wait_max[1] > 0, "no COEF write waited for the one before it");
     run_ms(2.0);
     checkpoint("after the COEF accesses");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // trk_gap_lost_cmd: a STOP_DONE and a LATE behind the INT that makes their
+  // channel LOST
+  // ---------------------------------------------------------------------------
+  // Set 3 is the 1 ms tracking example set with LOST_N 3 and PWR_THR 65,535,
+  // so the power test fails on every integration and the third one makes the
+  // channel LOST (WEAK). A command entry of that channel behind the INT is
+  // dropped without a report or an error (design 4.7, interface 5.4).
+  //
+  // STOP: a channel on a 45 dB-Hz signal. A TIC between its second and third
+  // epochs gives the code phase and word, from which the sample of the third
+  // epoch follows (design 3.4), and a STOP issued in time acts a few samples
+  // after it in the same block. The slot queues the INT, then the STOP_DONE.
+  // A STOP on the epoch sample itself masks the epoch's lane, so no INT is
+  // made and the channel stops: that round and the one a sample after the
+  // epoch pin the computed sample down.
+  //
+  // LATE: a channel on noise whose third epoch falls in the last word of
+  // block b, with LATE_FILL channels ahead of it stopped at the end of block
+  // b, so that block b is long and block b + 1 has nothing to do before its
+  // slot. The model holds block b's entries. A STOP or CONFIG with its
+  // sample before a - 4,096 (too late, interface 5.5) is written just after
+  // the correlator has read the channel's rows for block b, so the loop
+  // engine takes it before the INT, with the channel running, and the model
+  // is given it before the held INT in the same way. The last sample of
+  // block b + 1 is held until the INT, block b's last entry, is taken at
+  // step 2 of its update, so block b + 1 reaches the channel's slot while
+  // the update still runs, finds the command too late and queues a LATE
+  // right behind the INT.
+  // verilog_format: off
+  localparam integer LOST_N_TEST = 3;
+  localparam integer LATE_FILL   = 20;
+  localparam integer STOP_ROUNDS = 3;  // rounds with the STOP after the epoch
+  localparam integer LATE_TRIES  = 4;
+  localparam integer POLL_LIMIT  = 20000;
+  // verilog_format: on
+
+  int stop_reached = 0;
+  int late_reached = 0;
+
+  // Sample at which the correlator finds the first epoch after a snapshot at
+  // tic, from the lane positions of every word on with the snapshot's code
+  // word (design 3.4)
+  function longint epoch_after(longint tic, int unsigned chip, int unsigned frac,
+                               int unsigned word);
+    longint unsigned x;
+    longint unsigned xm;
+    int              lane = int'((tic - block0) % 16);
+    int unsigned     f;
+    int unsigned     w = word >> 16;
+    x = ({32'd0, chip} << 32) + {32'd0, frac} - 64'(lane) * 64'(word);
+    for (int m = 0; m < 8 * GA_TRK_BLOCK_WORDS; m++) begin
+      xm = x + 64'(16 * m) * 64'(word);
+      f  = {16'd0, xm[31:16]};
+      for (int k = 0; k < GA_TRK_LANES; k++)
+        if (xm[63:32] + ((f + 32'(k) * w) >> 16) >= GA_TRK_CODE_LEN)
+          return tic - lane + 16 * m + k;
+    end
+    return -1;
+  endfunction
+
+  // Queue entries of chan taken since q_takes was cleared
+  function void chan_takes(int chan, ref q_take_t got[$]);
+    got.delete();
+    foreach (q_takes[i]) if (q_takes[i].chan == chan) got.push_back(q_takes[i]);
+  endfunction
+
+  function string takes_text(q_take_t got[$]);
+    string text = "";
+    foreach (got[i])
+      text = {text, $sformatf(" %s@%0d(block %0d)",
+                              got[i].kind == GA_TRK_Q_INT ? "INT" :
+                              got[i].kind == GA_TRK_Q_START_DONE ? "START_DONE" :
+                              got[i].kind == GA_TRK_Q_STOP_DONE ? "STOP_DONE" :
+                              got[i].kind == GA_TRK_Q_LATE ? "LATE" : "OTHER",
+                              got[i].at, got[i].block)};
+    return text;
+  endfunction
+
+  // The model's reports of chan made so far: the prompt report of the third
+  // integration with the change to LOST (WEAK), and nothing after it
+  task model_lost_report(string where, int chan);
+    longint unsigned r [$];
+    rpt_pull();
+    foreach (rpt_expect[i]) if (rpt_expect[i][63:58] == 6'(chan)) r.push_back(rpt_expect[i]);
+    check(r.size() >= 1, {where, ": the model made no report of the channel"});
+    if (r.size() == 0) return;
+    check(r[$][GA_TRK_RPT_PROMPT] && r[$][51] && r[$][55:53] == GA_TRK_ST_LOST &&
+          r[$][57:56] == GA_TRK_RS_WEAK && r[$][50:32] == 19'(LOST_N_TEST),
+          {where, ": the model's last report is not the third prompt report, LOST (WEAK): ",
+           rpt_text(r[$])});
+  endtask
+
+  task poll_until_read(int chan, longint after, string where);
+    int waited = 0;
+    apb_close();
+    while (ctl_read_at[chan] <= after && waited < POLL_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    #(DRIVE_DELAY);
+    if (ctl_read_at[chan] <= after) fail_now({where, ": the rows were never read"});
+  endtask
+
+  task poll_until_idle(string where);
+    int waited = 0;
+    apb_close();
+    @(negedge clk);
+    while (u_dut.corr_busy && waited < POLL_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    #(DRIVE_DELAY);
+    if (u_dut.corr_busy) fail_now({where, ": the correlator stayed busy"});
+  endtask
+
+  task lost_stop_case(int round, int chan, int d);
+    string           tag = $sformatf("STOP %0d (channel %0d, epoch + %0d)", round, chan, d);
+    bit              on_epoch = d == 0;
+    real             dopp = random_doppler(3000.0);
+    int              off = rng.range(48, 1990);
+    longint          b3;
+    longint          target;
+    longint          s0;
+    longint          tic;
+    longint          t3;
+    longint          s;
+    int              sig;
+    int              held;
+    int              states;
+    int              ho_n;
+    int unsigned     w          [4];
+    q_take_t         got        [$];
+    logic     [31:0] value;
+
+    // the third epoch at offset off of block b3
+    b3 = block_ahead() + 24 * GA_TRK_BLOCK_SMP;
+    target = b3 + off - LOST_N_TEST * SMP_PER_MS;
+    sig = add_signal(rng.range(1, 32), 45.0, dopp, code_phase_for(dopp, target));
+    start_on_signal(chan, sig, target - 8, random_doppler(30.0), rng.uniform(-0.1, 0.1), 0, 0, 3,
+                    3, s0);
+    tic = s0 + 2 * SMP_PER_MS + 2 * GA_TRK_BLOCK_SMP + rng.range(0, GA_TRK_BLOCK_SMP - 1);
+    tic_arm(tic, 0);
+    meas_chans.delete();
+    meas_chans.push_back(chan);
+
+    // the code phase at the TIC, as soon as the model has made the snapshot
+    wait_count(block_start_of(tic) + GA_TRK_BLOCK_SMP + 1);
+    wait_cycles(4);
+    check(trk_model_written(model) == 64'd1 << chan, {tag, ": no snapshot at the TIC"});
+    for (int i = 0; i < 4; i++) w[i] = trk_model_window(model, chan, i);
+    check_eq({tag, " EPOCH at the TIC"}, w[0], LOST_N_TEST - 1);
+    t3 = epoch_after(tic, w[1] & 32'h3FF, w[2], w[3]);
+    s = t3 + d;
+    b3 = block_start_of(t3);
+    note($sformatf("%s: start 0x%0h, TIC 0x%0h, third epoch 0x%0h (block offset %0d), STOP 0x%0h",
+                   tag, s0, tic, t3, t3 - b3, s));
+    check(t3 > tic && block_start_of(s) == b3, {tag, ": STOP not in the block of the third epoch"});
+
+    // STOP in time, with the channel in PULL_IN and nothing outstanding
+    chan_expect({tag, " before the STOP"}, chan, status_word(GA_TRK_ST_PULL_IN, GA_TRK_RS_NONE,
+                                                             1'b0));
+    cmd_issue(cmd_plain(GA_TRK_OP_STOP, chan, s));
+    chan_expect({tag, " STOP outstanding"}, chan, status_word(GA_TRK_ST_PULL_IN, GA_TRK_RS_NONE,
+                                                              1'b1));
+    reg_write(GA_TRK_R_CMD_ERR, 32'h0F);
+
+    // block b3 held in the model, then processed
+    wait_count(b3 + 2);
+    wait_cycles(4);
+    service_reports = 1'b0;
+    service_sets = 1'b0;
+    q_takes.delete();
+    q_log = 1'b1;
+    states = rpt_state_count[chan];
+    trk_model_overrun_hold(model);
+    wait_count(b3 + GA_TRK_BLOCK_SMP + 1);
+    wait_cycles(4);
+    ho_n = handovers;
+    held = trk_model_hold_cut(model, 64);
+    if (on_epoch) begin
+      check_eq({tag, " entries of the STOP's block in the model (STOP_DONE)"}, held, 1);
+      check_eq({tag, " model CHAN_STATUS after the STOP's block"}, trk_model_status(model, chan),
+               32'd0);
+    end else begin
+      check_eq({tag, " entries of the STOP's block in the model (INT, STOP_DONE)"}, held, 2);
+      check_eq({tag, " model CHAN_STATUS after the STOP's block"}, trk_model_status(model, chan),
+               status_word(GA_TRK_ST_LOST, GA_TRK_RS_WEAK, 1'b0));
+      model_lost_report(tag, chan);
+    end
+    service_reports = 1'b1;
+    service_sets = 1'b1;
+
+    // the bank's queue: the INT, then the STOP_DONE, in one block
+    run_samples(3 * GA_TRK_BLOCK_SMP);
+    q_log = 1'b0;
+    chan_takes(chan, got);
+    note({tag, ": queue entries of the channel", takes_text(got)});
+    if (on_epoch) begin
+      check(got.size() == 1 && got[0].kind == GA_TRK_Q_STOP_DONE && got[0].block == ho_n,
+            {tag, ": the bank did not queue the STOP_DONE alone in the STOP's block"});
+      checkpoint(tag);
+      chan_expect({tag, " STOP on the epoch"}, chan, 32'd0);
+      check_eq({tag, " state reports"}, rpt_state_count[chan], states + 1);
+      check_eq({tag, " state report STATE"}, rpt_last_state[chan][55:53], GA_TRK_ST_IDLE);
+      trk_sig_off(gen, sig);
+      return;
+    end
+    if (got.size() == 2 && got[0].kind == GA_TRK_Q_INT && got[1].kind == GA_TRK_Q_STOP_DONE &&
+        got[0].block == ho_n && got[1].block == ho_n)
+      stop_reached++;
+    else
+      tb_error({tag, ": the bank did not queue the INT and then the STOP_DONE in the STOP's block"});
+
+    // LOST (WEAK) with the STOP dropped: no state report, no error
+    checkpoint(tag);
+    chan_expect({tag, " STOP behind the INT"}, chan, status_word(GA_TRK_ST_LOST, GA_TRK_RS_WEAK,
+                                                                 1'b0));
+    reg_read(GA_TRK_R_CMD_ERR, value);
+    check_eq({tag, " CMD_ERR against the model"}, value, trk_model_cmd_err(model));
+    check_eq({tag, " CMD_ERR error bits"}, value[3:0], 0);
+    check_eq({tag, " state reports"}, rpt_state_count[chan], states);
+
+    // back to IDLE for the next round
+    cmd_issue(cmd_plain(GA_TRK_OP_STOP, chan, lead_count()));
+    checkpoint({tag, " back to IDLE"});
+    chan_expect({tag, " STOP of the LOST channel"}, chan, 32'd0);
+    trk_sig_off(gen, sig);
+  endtask
+
+  task lost_late_case(int round, int chan, int op);
+    string           tag = $sformatf("LATE %0d (channel %0d)", round, chan);
+    longint          b;
+    longint          ho_at;
+    longint          read_at;
+    longint          take_at;
+    int              ho_n;
+    int              held;
+    int              states;
+    int              waited;
+    int              at_int;
+    bit              err;
+    cmd_t            c;
+    cmd_t            late;
+    q_take_t         got        [$];
+    logic     [31:0] value;
+
+    // the third epoch in the last word of block b, the fillers started in
+    // block b - 6 so that none of their epochs falls in block b
+    b = block_ahead() + 24 * GA_TRK_BLOCK_SMP;
+    c = cmd_plain(GA_TRK_OP_START, chan, b + rng.range(2020, 2036) - LOST_N_TEST * SMP_PER_MS);
+    c.carr = carrier_word(IF_HZ);
+    c.g2 = g2_for_prn(rng.range(1, 32));
+    c.pull = 3;
+    c.track = 3;
+    cmd_issue(c);
+    for (int f = 0; f < LATE_FILL; f++)
+      cmd_issue(cmd_blind(f, b - 6 * GA_TRK_BLOCK_SMP + rng.range(16, 2031), 0, 0, 1));
+    wait_count(b - 4 * GA_TRK_BLOCK_SMP + 64);
+    for (int f = 0; f < LATE_FILL; f++)
+      cmd_issue(cmd_plain(GA_TRK_OP_STOP, f, b + rng.range(2032, 2047)));
+    chan_expect({tag, " before the late command"}, chan, status_word(
+                GA_TRK_ST_PULL_IN, GA_TRK_RS_NONE, 1'b0));
+    reg_write(GA_TRK_R_CMD_ERR, 32'h0F);
+
+    // the late command staged
+    late = cmd_plain(op, chan, b - rng.range(16, 3 * GA_TRK_BLOCK_SMP));
+    late.len = 1;
+    late.pull = 3;
+    late.track = 3;
+    cmd_stage(late);
+
+    // block b held in the model; block b + 1 but its last sample at once
+    wait_count(b + 2);
+    wait_cycles(4);
+    service_reports = 1'b0;
+    service_sets = 1'b0;
+    q_takes.delete();
+    q_log = 1'b1;
+    states = rpt_state_count[chan];
+    trk_model_overrun_hold(model);
+    wait_count(b + GA_TRK_BLOCK_SMP);
+    drive_to(b + 2 * GA_TRK_BLOCK_SMP - 1);
+    ho_at = handover_at;
+    ho_n = handovers;
+
+    // the command just after the rows are read for block b
+    poll_until_read(chan, ho_at, tag);
+    read_at = ctl_read_at[chan];
+    apb_idle_max = 0;
+    cmd_write(late.op, chan, err);
+    apb_idle_max = 3;
+    check(!err, {tag, ": late command refused at the write"});
+    check(late.sample < cmd_write_lc - CMD_LEAD, $sformatf(
+          "%s: command at 0x%0h not too late (last sample 0x%0h)", tag, late.sample, cmd_write_lc));
+    waited = 0;
+    apb_close();
+    while (!(cmd_take_at > read_at && cmd_take_chan == chan) && waited < POLL_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    #(DRIVE_DELAY);
+    take_at = cmd_take_at;
+    chan_takes(chan, got);
+    at_int = -1;
+    foreach (got[i]) if (got[i].kind == GA_TRK_Q_INT && at_int < 0) at_int = i;
+    note($sformatf("%s: block b handed over at cycle %0d, rows read at %0d, command taken at %0d",
+                   tag, ho_at, read_at, take_at));
+    check(take_at > read_at && (at_int < 0 || got[at_int].at > take_at),
+          {tag, ": the command was not taken between the row read and the INT"});
+
+    // the model takes the INT after the command
+    held = trk_model_hold_cut(model, 64);
+    check_eq({tag, " entries of block b in the model"}, held, LATE_FILL + 1);
+    check_eq({tag, " model CHAN_STATUS after block b"}, trk_model_status(model, chan),
+             status_word(GA_TRK_ST_LOST, GA_TRK_RS_WEAK, 1'b0));
+    model_lost_report(tag, chan);
+
+    // block b + 1 handed over as soon as block b's last entry is taken
+    poll_until_idle(tag);
+    drive_to(b + 2 * GA_TRK_BLOCK_SMP);
+    fe_mode = FE_NOMINAL;
+    service_reports = 1'b1;
+    service_sets = 1'b1;
+    run_samples(3 * GA_TRK_BLOCK_SMP);
+    q_log = 1'b0;
+    chan_takes(chan, got);
+    note({tag, ": queue entries of the channel", takes_text(got)});
+    foreach (q_takes[i])
+      if (q_takes[i].chan == chan && q_takes[i].kind == GA_TRK_Q_INT) begin
+        if (q_takes[i].block == ho_n && i + 1 < q_takes.size() && q_takes[i+1].chan == chan &&
+            q_takes[i+1].kind == GA_TRK_Q_LATE && q_takes[i+1].block == ho_n + 1)
+          late_reached++;
+        else note({tag, ": no LATE right behind the INT, the case was not reached"});
+        break;
+      end
+
+    // LOST (WEAK) with the command dropped: no state report, no error
+    checkpoint(tag);
+    chan_expect({tag, " late command behind the INT"}, chan, status_word(
+                GA_TRK_ST_LOST, GA_TRK_RS_WEAK, 1'b0));
+    reg_read(GA_TRK_R_CMD_ERR, value);
+    check_eq({tag, " CMD_ERR against the model"}, value, trk_model_cmd_err(model));
+    check_eq({tag, " CMD_ERR error bits"}, value[3:0], 0);
+    check_eq({tag, " state reports"}, rpt_state_count[chan], states);
+
+    // back to IDLE for the next try
+    cmd_issue(cmd_plain(GA_TRK_OP_STOP, chan, lead_count()));
+    checkpoint({tag, " back to IDLE"});
+    chan_expect({tag, " STOP of the LOST channel"}, chan, 32'd0);
+  endtask
+
+  task test_gap_lost_cmd();
+    coef_t k;
+    int    tries = 0;
+
+    cycle_limit = 12_000_000;
+    bring_up(-1);
+    gen_begin(rng.next());
+    k = coef_example(1);
+    k.lost_n = LOST_N_TEST;
+    k.pwr_thr = 65535;
+    coef_write(3, k);
+    reg_write(GA_TRK_R_IRQ_ENABLE, 32'h3F);
+    bank_enable(1'b1);
+    fe_mode = FE_NOMINAL;
+    run_samples(600);
+
+    // the STOP three samples after the third epoch on channel 30, then one
+    // sample after it, on it and further off, on other channels
+    lost_stop_case(0, 30, 3);
+    lost_stop_case(1, rng.range(0, 47), 1);
+    lost_stop_case(2, rng.range(0, 47), 0);
+    lost_stop_case(3, rng.range(0, 47), rng.range(4, 40));
+
+    // a late STOP and a late CONFIG
+    while (tries < 2 || (late_reached < 2 && tries < LATE_TRIES)) begin
+      lost_late_case(tries, tries % 2 ? 47 : rng.range(LATE_FILL, 46),
+                     tries % 2 ? GA_TRK_OP_CONFIG : GA_TRK_OP_STOP);
+      tries++;
+    end
+
+    note($sformatf("STOP_DONE behind the INT in %0d of %0d rounds, LATE behind it in %0d of %0d",
+                   stop_reached, STOP_ROUNDS, late_reached, tries));
+    check_eq("c_trk_stop_done_lost: rounds with a STOP_DONE behind the INT", stop_reached,
+             STOP_ROUNDS);
+    check(late_reached > 0, "c_trk_late_lost: no LATE behind the INT that made its channel LOST");
   endtask
 
 endclass
