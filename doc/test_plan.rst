@@ -797,6 +797,17 @@ trk_gap_coef_wait     COEF writes and reads of a set that no channel uses,
                       48 integrations and a TIC of one block. Every word
                       read back and the wait states of every COEF access
                       within 210
+trk_gap_ovr_write     46 to 48 channels, five of them (35 among them)
+                      started in one block that also holds a STOP, a STOP
+                      too late and a TIC, the next block at one sample per
+                      cycle after a gap, its last sample held until a
+                      START_DONE, an INT or a STOP_DONE meets the idle loop
+                      engine and then for a planned delay, in 15 overruns.
+                      The entries the bank took against the model's, then
+                      the reports, CHAN_STATUS, CMD_ERR, the window and the
+                      NCO words, and the restart. Fails unless an overrun
+                      meets a START_DONE and a STOP_DONE with a control row
+                      left and an INT in its row writes
 trk_cov_limits        six channels on noise with full loop gains, no gain
                       shifts and LOST_N 0, started with the carrier word
                       next to the top and the bottom of its range and the
@@ -947,6 +958,12 @@ These tests have the limits below.
   with a command or an integration that ends in LOST among its entries is
   not modelled exactly. trk_err_overrun has none. A snapshot withdrawn by
   an overrun is covered by trk_gap_ovr_snap (section 8.2).
+  trk_gap_ovr_write gives the cut the entries the bank took instead.
+* trk_gap_ovr_write leaves out overruns in the cycle of an entry's last
+  control row write and inside a LATE. With ``+wr_full`` it sweeps them,
+  and the bank then completes the withdrawn entry (state change and
+  report) and keeps the CMD_ERR.LATE of a cut LATE, against design
+  specification 4.1 and 4.9.
 * The write for channel 47 between a handover and the read of its rows,
   with the sample in the block handed over, is not issued (see above).
 

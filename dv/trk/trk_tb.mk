@@ -146,10 +146,10 @@ build-trk_%: $(TRK_TB_BIN)
 
 # Cases the other tests leave open
 TESTS       += trk_gap_ovr_snap trk_gap_tic_lanes trk_gap_win_cmd trk_gap_tic_limits trk_gap_drop \
-               trk_gap_coef_wait
+               trk_gap_coef_wait trk_gap_ovr_write
 
 .PHONY: test-trk_gap_ovr_snap test-trk_gap_tic_lanes test-trk_gap_win_cmd \
-        test-trk_gap_tic_limits test-trk_gap_drop test-trk_gap_coef_wait
+        test-trk_gap_tic_limits test-trk_gap_drop test-trk_gap_coef_wait test-trk_gap_ovr_write
 
 test-trk_gap_ovr_snap: $(TRK_TB_BIN)
 	$(call trk_tb_run,trk_gap_ovr_snap,8801,81)
@@ -168,6 +168,9 @@ test-trk_gap_drop: $(TRK_TB_BIN)
 
 test-trk_gap_coef_wait: $(TRK_TB_BIN)
 	$(call trk_tb_run,trk_gap_coef_wait,8806,86)
+
+test-trk_gap_ovr_write: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_gap_ovr_write,8807,87)
 # Coverage tests
 TESTS += trk_cov_limits trk_cov_tic trk_cov_interlock trk_cov_ovr_read
 

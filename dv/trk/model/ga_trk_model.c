@@ -1381,6 +1381,23 @@ int trk_mdl_overrun_prefix(trk_model *m, int ints, uint64_t snaps, int *next_typ
   return -1;
 }
 
+/* Type and channel (-1 for SET_DONE) of held entry i, in queue order, while
+   entries are held or wait for their cut. Returns 0 past the last one. */
+int trk_mdl_held_entry(trk_model *m, int i, int *type, int *chan)
+{
+  const held_rec *e;
+
+  *type = -1;
+  *chan = -1;
+  if (!(m->holding || m->cut_wait) || i < 0 || (size_t)i >= m->held.count)
+    return 0;
+  e     = (const held_rec *)(m->held.buf + ((m->held.head + (size_t)i) % m->held.cap) *
+                                               m->held.elem);
+  *type = e->type;
+  *chan = e->chan;
+  return 1;
+}
+
 void trk_mdl_overrun_hold(trk_model *m)
 {
   m->hold_req = 1;

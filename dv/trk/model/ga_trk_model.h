@@ -81,6 +81,7 @@ void       trk_mdl_overrun_hold(trk_model *m);
 int        trk_mdl_overrun_cut(trk_model *m, int done);
 int        trk_mdl_hold_cut(trk_model *m, int done);
 int        trk_mdl_overrun_prefix(trk_model *m, int ints, uint64_t snaps, int *next_type);
+int        trk_mdl_held_entry(trk_model *m, int i, int *type, int *chan);
 int        trk_mdl_report_pop(trk_model *m, uint64_t *report);
 int        trk_mdl_words_pop(trk_model *m, int *chan, uint32_t *carr, uint32_t *code);
 int        trk_mdl_set_pop(trk_model *m, uint32_t *seq, uint64_t *written);

@@ -61,6 +61,15 @@ int trk_model_overrun_prefix(void *m, int ints, unsigned long long snaps, int *n
   return n;
 }
 
+int trk_model_held_entry(void *m, int i, int *type, int *chan)
+{
+  int t = -1, c = -1, ok = trk_mdl_held_entry((trk_model *)m, i, &t, &c);
+
+  *type = t;
+  *chan = c;
+  return ok;
+}
+
 int trk_model_report_pop(void *m, unsigned long long *report)
 {
   uint64_t r = 0;

@@ -35,6 +35,12 @@ import "DPI-C" function int     trk_model_hold_cut(input chandle m, input int do
 import "DPI-C" function int     trk_model_overrun_prefix(input chandle m, input int ints,
                                                          input longint unsigned snaps,
                                                          output int next_type);
+// Held entry i (0 first) while entries are held or wait for their cut: its
+// queue entry type (trk_design.rst, 3.11) and channel (-1 for SET_DONE).
+// 1 if there is such an entry.
+import "DPI-C" function int     trk_model_held_entry(input chandle m, input int i,
+                                                     output int entry_type,
+                                                     output int chan);
 // Next report made by the loop engine, in order, after RPT_EN and before the
 // FIFO (the testbench applies the FIFO). 1 if there was one.
 import "DPI-C" function int     trk_model_report_pop(input chandle m,

@@ -46,6 +46,67 @@ always @(negedge clk) begin
   end else coef_wait_run = 0;
 end
 
+// Queue takes and loop engine at the overrun of trk_gap_ovr_write. The
+// handshake names are those of the design specification (9.1), the engine
+// fields those that ga_trk_loop_sva and update_rule_formal name, and the
+// control RAM port the one the row 0 monitor watches. eng_rows counts the
+// control rows the engine has written since it left idle, the cycle's own
+// write included at the overrun.
+// verilog_format: off
+localparam [3:0] ENG_ST_WRITE   = 4'd4;
+localparam [1:0] ENG_KIND_INT   = 2'd0;
+// verilog_format: on
+
+bit     oq_on = 1'b0;
+bit     oq_ovr = 1'b0;
+int     oq_type[$];
+int     oq_chan[$];
+int     eng_rows = 0;
+bit     ov_valid = 1'b0;
+int     ov_type = -1;
+int     ov_chan = -1;
+int     ov_state = 0;
+int     ov_kind = 0;
+bit     ov_entry = 1'b0;
+bit     ov_idle = 1'b1;
+int     ov_eng_chan = -1;
+int     ov_rows = 0;
+bit     eng_trace = 1'b0;
+
+always @(posedge clk) begin
+  bit row_write;
+  row_write = u_dut.u_ctl_ram.ram_en && u_dut.u_ctl_ram.ram_we;
+  if (mon_on && oq_on && !oq_ovr) begin
+    if (u_dut.corr_q_valid && u_dut.loop_q_ready) begin
+      oq_type.push_back(int'(u_dut.corr_q_type));
+      oq_chan.push_back(int'(u_dut.corr_q_chan));
+    end
+    if (u_dut.buf_ovr) begin
+      oq_ovr = 1'b1;
+      ov_valid = u_dut.corr_q_valid;
+      ov_type = int'(u_dut.corr_q_type);
+      ov_chan = int'(u_dut.corr_q_chan);
+      ov_state = int'(u_dut.u_loop.u_seq.eng_state_q);
+      ov_kind = int'(u_dut.u_loop.u_seq.eng_kind_q);
+      ov_entry = u_dut.u_loop.u_seq.eng_entry_q;
+      ov_idle = u_dut.u_loop.eng_idle;
+      ov_eng_chan = int'(u_dut.u_loop.u_seq.eng_chan_q);
+      ov_rows = eng_rows + int'(row_write);
+    end
+  end
+  eng_rows = u_dut.u_loop.eng_idle ? 0 : eng_rows + int'(row_write);
+  if (mon_on && eng_trace)
+    $display("%s", $sformatf(
+             {"ENG %0d ovr %0d err %0d out %0d/%0d q %0d/%0d type %0d ch %0d idle %0d",
+              " state %0d kind %0d entry %0d chan %0d step %0d ctl %0d%0d %02h"}, cycle,
+             u_dut.buf_ovr, u_dut.loop_err_valid, u_dut.loop_out_valid, u_dut.regs_out_ready,
+             u_dut.corr_q_valid, u_dut.loop_q_ready, u_dut.corr_q_type, u_dut.corr_q_chan,
+             u_dut.u_loop.eng_idle, u_dut.u_loop.u_seq.eng_state_q, u_dut.u_loop.u_seq.eng_kind_q,
+             u_dut.u_loop.u_seq.eng_entry_q, u_dut.u_loop.u_seq.eng_chan_q,
+             u_dut.u_loop.u_seq.eng_step_q, u_dut.u_ctl_ram.ram_en, u_dut.u_ctl_ram.ram_we,
+             u_dut.u_ctl_ram.ram_addr));
+end
+
 class trk_tests_gap extends trk_tests_mut;
 
   task run(string name);
@@ -56,6 +117,7 @@ class trk_tests_gap extends trk_tests_mut;
       "trk_gap_tic_limits": test_gap_tic_limits();
       "trk_gap_drop":       test_gap_drop();
       "trk_gap_coef_wait":  test_gap_coef_wait();
+      "trk_gap_ovr_write":  test_gap_ovr_write();
       default:              super.run(name);
     endcase
   endtask
@@ -867,6 +929,356 @@ class trk_tests_gap extends trk_tests_mut;
     check(coef_wait_max[1] > 0, "no COEF write waited for the one before it");
     run_ms(2.0);
     checkpoint("after the COEF accesses");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // trk_gap_ovr_write: an overrun while the loop engine works on a command entry
+  // ---------------------------------------------------------------------------
+  // 46 to 48 channels are live at the nominal rate. Most started in block B,
+  // so their first integrations end in block X = B + 8. Channel 35 and four
+  // more of channels 28 to 47 START in the first half of X, one running
+  // channel of 36 to 45 STOPs in the second half of X, another (of 2 to 12,
+  // or of 36 to 45 if LATE is the target) has a STOP that is too late for X,
+  // and a TIC of period 8 blocks is in B and in X. The channels after a
+  // START or a STOP in X thus queue nothing within 8 cycles of its entry.
+  // After the last sample of X comes a random gap, then 2,047 samples at one
+  // per cycle, and the last sample of X + 1 is held until an entry of the
+  // target type is offered to the idle loop engine, then for a planned
+  // delay, so X + 1 overruns at a chosen point of the engine's work on that
+  // entry. The model holds the entries of X, and the cut gives it those the
+  // DUT took before the overrun: an entry cut before it was taken is dropped
+  // (design specification 4.1, 4.9). +wr_type=T +wr_delay=D runs one
+  // attempt, +wr_full adds the delays the plan leaves out, and
+  // +eng_trace_at=N prints the engine cycle by cycle around overrun N.
+  // verilog_format: off
+  localparam integer WR_STARTS   = 5;
+  localparam integer WR_GAP_MAX  = 1500;
+  localparam integer WR_TRIG_MAX = 9000;
+  localparam integer ROLE_RUN    = 0;
+  localparam integer ROLE_START  = 1;
+  localparam integer ROLE_STOP   = 2;
+  localparam integer ROLE_LATE   = 3;
+  localparam integer ROLE_IDLE   = 4;
+  // verilog_format: on
+
+  // overruns by the type of the entry in the engine: any point, in its row
+  // writes with a row left (an INT: in its row writes after it was taken),
+  // and with its rows written but the entry not taken
+  int wr_started[6] = '{0, 0, 0, 0, 0, 0};
+  int wr_writing[6] = '{0, 0, 0, 0, 0, 0};
+  int wr_rows_done[6] = '{0, 0, 0, 0, 0, 0};
+  int snap_whole = 0;
+
+  // An entry of type etype is offered to the idle engine, which starts on it
+  // in the next cycle
+  function bit entry_offered(int etype);
+    return u_dut.corr_q_valid && int'(u_dut.corr_q_type) == etype && u_dut.u_loop.eng_idle;
+  endfunction
+
+  function string type_name(int etype);
+    case (etype)
+      0: return "INT";
+      1: return "START_DONE";
+      2: return "STOP_DONE";
+      3: return "LATE";
+      4: return "SNAP";
+      5: return "SET_DONE";
+      default: return "none";
+    endcase
+  endfunction
+
+  task write_attempt(int attempt, int etype, int delay);
+    longint      block_b;
+    longint      block_x;
+    longint      last;
+    int          role       [GA_TRK_CHANNELS];
+    bit          processed  [GA_TRK_CHANNELS];
+    int          n;
+    int          ch;
+    int          stop_ch;
+    int          late_ch;
+    int          gap = rng.range(0, WR_GAP_MAX);
+    int          waited = 0;
+    int          ovr_before;
+    int          done;
+    int          held;
+    int          etype_seen;
+    int          chan_seen;
+    int          n_int = 0;
+    int          hit = -1;
+    int          trace_at;
+    logic [31:0] seq_before;
+    logic [31:0] lo, hi;
+    longint unsigned snaps;
+    bit          err;
+    bit          late_done;
+    cmd_t        c;
+    logic [31:0] value;
+    logic [31:0] want;
+    string       tag = $sformatf("attempt %0d", attempt);
+
+    // prompt reports of 8 channels and every state report fit the FIFO
+    reg_write(GA_TRK_R_RPT_EN_LO, 32'h0000_00FF);
+    reg_write(GA_TRK_R_RPT_EN_HI, 32'h0);
+    reg_write(GA_TRK_R_IRQ_ENABLE, 32'h2C);
+    bank_enable(1'b1);
+    reg_read(GA_TRK_R_STATUS, value);
+    check_eq({tag, " STATUS after the enable"}, value[2:0], 3'b001);
+    for (int i = 0; i < GA_TRK_CHANNELS; i++) chan_expect({tag, " after the enable"}, i, 32'd0);
+    reg_read(GA_TRK_R_CMD_ERR, value);
+    check_eq({tag, " CMD_ERR after the enable"}, value, trk_model_cmd_err(model));
+    fe_mode = FE_NOMINAL;
+    run_samples(600);
+
+    block_b = block_ahead();
+    block_x = block_b + 8 * GA_TRK_BLOCK_SMP;
+    foreach (role[i]) role[i] = ROLE_RUN;
+    role[35] = ROLE_START;
+    n = 1;
+    while (n < WR_STARTS) begin
+      ch = rng.range(28, 47);
+      if (role[ch] == ROLE_RUN) begin
+        role[ch] = ROLE_START;
+        n++;
+      end
+    end
+    do stop_ch = rng.range(36, 45);
+    while (role[stop_ch] != ROLE_RUN || role[stop_ch + 1] == ROLE_START);
+    role[stop_ch] = ROLE_STOP;
+    do late_ch = etype == int'(GA_TRK_Q_LATE) ? rng.range(36, 45) : rng.range(2, 12);
+    while (role[late_ch] != ROLE_RUN);
+    role[late_ch] = ROLE_LATE;
+    repeat (rng.range(0, 2)) begin
+      do ch = rng.range(0, GA_TRK_CHANNELS - 1); while (role[ch] != ROLE_RUN);
+      role[ch] = ROLE_IDLE;
+    end
+    for (int i = 0; i < GA_TRK_CHANNELS; i++)
+      if (role[i] == ROLE_START)
+        cmd_issue(cmd_blind(i, block_x + rng.range(0, GA_TRK_BLOCK_SMP / 2 - 1), 0, 0, 1));
+      else if (role[i] != ROLE_IDLE)
+        cmd_issue(cmd_blind(i, block_b + rng.range(80, 1967), 0, 0, 1));
+    tic_arm(block_b + rng.range(0, GA_TRK_BLOCK_SMP - 1), 8 * GA_TRK_BLOCK_SMP);
+    run_samples(block_b + 2 * GA_TRK_BLOCK_SMP - longint'(fe_next));
+    cmd_issue(cmd_plain(GA_TRK_OP_STOP, stop_ch, block_x + rng.range(GA_TRK_BLOCK_SMP / 2,
+                                                                      GA_TRK_BLOCK_SMP - 1)));
+    checkpoint({tag, " running"});
+
+    // block X is held in the model, and its entries are counted as the
+    // engine takes them; block X - 1 has none
+    wait_count(block_x + 1000);
+    rpt_drain();
+    reg_read(GA_TRK_R_SEQ, seq_before);
+    service_reports = 1'b0;
+    service_sets = 1'b0;
+    trk_model_overrun_hold(model);
+    words_hold = 1'b1;
+    held_chan.delete();
+    held_words.delete();
+    oq_type.delete();
+    oq_chan.delete();
+    oq_ovr = 1'b0;
+    oq_on = 1'b1;
+
+    // a STOP too late for X, written with the bus stopped before its last sample
+    wait_count(block_x + GA_TRK_BLOCK_SMP - 1);
+    bus_pause(last);
+    c = cmd_plain(GA_TRK_OP_STOP, late_ch, last - CMD_LEAD - rng.range(1, 1000));
+    cmd_stage(c);
+    cmd_write(c.op, c.chan, err);
+    check(!err, {tag, ": late STOP refused at the write"});
+    wait_not_busy();
+
+    // the last sample of X, a gap, X + 1 at one per cycle but its last sample
+    ovr_before = ovr_count;
+    drive_to(block_x + GA_TRK_BLOCK_SMP);
+    wait_cycles(gap);
+    if (!$value$plusargs("eng_trace_at=%d", trace_at)) trace_at = -1;
+    eng_trace = trace_at == attempt;
+    drive_to(block_x + 2 * GA_TRK_BLOCK_SMP - 1);
+    while (waited < WR_TRIG_MAX && !entry_offered(etype)) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < WR_TRIG_MAX, $sformatf("%s: no %s offered after the fast samples", tag,
+                                          type_name(etype)));
+    repeat (delay) @(negedge clk);
+    drive_to(block_x + 2 * GA_TRK_BLOCK_SMP);
+    wait_cycles(40);
+    eng_trace = 1'b0;
+    wait_cycles(QUIET_CYCLES);
+    if (ovr_count == ovr_before)
+      fail_now({tag, ": the correlator finished X before X + 1 was complete"});
+    check_eq({tag, " overruns"}, ovr_count - ovr_before, 1);
+    check(oq_ovr, {tag, ": no overrun seen by the queue monitor"});
+    oq_on = 1'b0;
+    reg_read(GA_TRK_R_STATUS, value);
+    check_eq({tag, " STATUS after the overrun"}, value[2:0], 3'b011);
+
+    // What the engine was doing at the overrun. An entry that clears a
+    // command writes control rows 1 and 2 (design specification, 5).
+    if (!ov_idle && ov_entry && ov_kind == ENG_KIND_INT) begin
+      hit = int'(GA_TRK_Q_INT);
+      wr_started[hit]++;
+      if (ov_state == ENG_ST_WRITE) wr_writing[hit]++;
+    end else if (ov_valid && !ov_idle && ov_entry && ov_eng_chan == ov_chan) begin
+      hit = ov_type;
+      wr_started[hit]++;
+      if (hit != ENT_SNAP && ov_state == ENG_ST_WRITE && ov_rows < 2) wr_writing[hit]++;
+      else if (hit != ENT_SNAP && ov_rows >= 2) wr_rows_done[hit]++;
+    end
+    note($sformatf({"%s: gap %0d, %s + %0d cycles, overrun with %0d entries of X taken,",
+                    " queue %0d %s ch %0d, engine %s ch %0d state %0d kind %0d rows %0d"}, tag,
+                   gap, type_name(etype), delay, oq_type.size(), ov_valid, type_name(ov_type),
+                   ov_chan, ov_idle ? "idle" : ov_entry ? "on an entry" : "on a command",
+                   ov_eng_chan, ov_state, ov_kind, ov_rows));
+
+    // The entries the DUT took are a prefix of the model's entries of X. A
+    // SNAP whose rows had begun at the overrun is written whole, and the
+    // written vector of the set begun in X shows it.
+    reg_read(GA_TRK_R_WRITTEN_LO, lo);
+    reg_read(GA_TRK_R_WRITTEN_HI, hi);
+    reg_read(GA_TRK_R_SEQ, value);
+    snaps = value != seq_before ? {hi, lo} : 64'd0;
+    done = oq_type.size();
+    if (trk_model_held_entry(model, done, etype_seen, chan_seen) != 0 &&
+        etype_seen == ENT_SNAP && snaps[chan_seen]) begin
+      note($sformatf("%s: SNAP of channel %0d in progress at the overrun, written whole", tag,
+                     chan_seen));
+      snap_whole++;
+      done++;
+    end
+    foreach (processed[i]) processed[i] = 1'b0;
+    foreach (oq_type[i]) begin
+      if (trk_model_held_entry(model, i, etype_seen, chan_seen) == 0) begin
+        tb_error($sformatf("%s: entry %0d (%s of channel %0d) taken, the model has no such entry",
+                           tag, i, type_name(oq_type[i]), oq_chan[i]));
+        continue;
+      end
+      check(etype_seen == oq_type[i] && (etype_seen == int'(GA_TRK_Q_SET_DONE) ||
+                                         chan_seen == oq_chan[i]), $sformatf(
+            "%s: entry %0d taken is %s of channel %0d, the model's is %s of channel %0d", tag, i,
+            type_name(oq_type[i]), oq_chan[i], type_name(etype_seen), chan_seen));
+      if (oq_type[i] == int'(GA_TRK_Q_INT)) n_int++;
+      if (oq_type[i] != int'(GA_TRK_Q_SET_DONE) && oq_chan[i] < GA_TRK_CHANNELS)
+        if (oq_type[i] == int'(GA_TRK_Q_STOP_DONE) || oq_type[i] == int'(GA_TRK_Q_LATE))
+          processed[oq_chan[i]] = 1'b1;
+    end
+    check_eq({tag, " integration updates against the INT entries taken"}, held_chan.size(),
+             n_int);
+    words_hold = 1'b0;
+    held = trk_model_overrun_cut(model, done);
+    check(held > done, $sformatf("%s: %0d entries of X held, %0d taken: none was pending", tag,
+                                 held, done));
+    words_pull();
+    foreach (held_chan[i]) begin
+      if (word_q[held_chan[i]].size() == 0)
+        tb_error($sformatf("%s: channel %0d NCO words at the overrun the model did not make", tag,
+                           held_chan[i]));
+      else words_compare(held_chan[i], held_words[i]);
+    end
+
+    // reports in order, every live channel LOST (OVERRUN) last
+    foreach (rpt_last_state[i]) rpt_last_state[i] = 64'd0;
+    meas_now({tag, " after the overrun"});
+    rpt_pull();
+    check(rpt_expect.size() <= GA_TRK_FIFO_DEPTH, $sformatf(
+          "%s: %0d reports expected after the overrun", tag, rpt_expect.size()));
+    rpt_drain();
+    rpt_pull();
+    check_eq({tag, " reports left after the overrun"}, rpt_expect.size(), 0);
+    rpt_expect.delete();
+    late_done = processed[late_ch];
+    for (int i = 0; i < GA_TRK_CHANNELS; i++) begin
+      reg_read(GA_TRK_R_CHAN_STS + 14'(4 * i), value);
+      check_eq($sformatf("%s CHAN_STATUS %0d against the model", tag, i), value,
+               trk_model_status(model, i));
+      want = role[i] == ROLE_IDLE ? 32'd0 :
+          role[i] == ROLE_STOP && processed[i] ? 32'd0 :
+          role[i] == ROLE_LATE && processed[i] ?
+          status_word(GA_TRK_ST_LOST, GA_TRK_RS_LATE, 1'b0) :
+          status_word(GA_TRK_ST_LOST, GA_TRK_RS_OVERRUN, 1'b0);
+      check_eq($sformatf("%s CHAN_STATUS %0d", tag, i), value, want);
+      if (want == status_word(GA_TRK_ST_LOST, GA_TRK_RS_OVERRUN, 1'b0))
+        check_eq($sformatf("%s last state report of channel %0d", tag, i),
+                 rpt_last_state[i][57:53], {GA_TRK_RS_OVERRUN, GA_TRK_ST_LOST});
+    end
+    reg_read(GA_TRK_R_CMD_ERR, value);
+    check_eq({tag, " CMD_ERR against the model"}, value, trk_model_cmd_err(model));
+    check_eq({tag, " CMD_ERR.LATE"}, value[3], late_done);
+    irq_now({tag, " after the overrun"});
+    reg_read(GA_TRK_R_IRQ_STATUS, value);
+    check(value[GA_TRK_IRQ_OVR], {tag, ": IRQ_STATUS.OVR not set by the overrun"});
+    words_pull();
+    for (int i = 0; i < GA_TRK_CHANNELS; i++)
+      check_eq($sformatf("%s channel %0d NCO words left", tag, i), word_q[i].size(), 0);
+
+    // restart
+    bank_enable(1'b0);
+    reg_write(GA_TRK_R_IRQ_STATUS, 32'h3F);
+    reg_write(GA_TRK_R_CMD_ERR, 32'h0F);
+    service_reports = 1'b1;
+    service_sets = 1'b1;
+  endtask
+
+  // Delays from the cycle in which the target entry is offered to the idle
+  // engine to the cycle in which the last sample is driven. The overrun
+  // follows the sample by two cycles, so delay 0 lands in the first cycle of
+  // the engine's work on the entry, before its first row write. A
+  // START_DONE or STOP_DONE writes its last row 2 to 5 cycles after it
+  // starts and is taken in the cycle after, so delays 6 and 7 land after the
+  // take. An INT is taken at step 2 and writes its rows about 68 cycles
+  // after it starts. +wr_full adds the delays between, where the overrun can
+  // meet the last row write, and LATE entries.
+  // verilog_format: off
+  localparam int WR_PLAN_TYPE [15] = '{1, 1, 1, 1, 1, 1, 0, 0, 0, 0,  0,  0,  2, 2, 2};
+  localparam int WR_PLAN_DELAY[15] = '{0, 0, 0, 0, 6, 7, 0, 1, 2, 66, 67, 68, 0, 0, 7};
+  // verilog_format: on
+
+  task test_gap_ovr_write();
+    int attempt = 0;
+    int etype;
+    int delay;
+
+    cycle_limit = 40_000_000;
+    bring_up(-1);
+    gen_begin(rng.next());
+    meas_all();
+    if ($value$plusargs("wr_type=%d", etype) && $value$plusargs("wr_delay=%d", delay)) begin
+      write_attempt(attempt++, etype, delay);
+    end else begin
+      foreach (WR_PLAN_TYPE[i]) write_attempt(attempt++, WR_PLAN_TYPE[i], WR_PLAN_DELAY[i]);
+      if ($test$plusargs("wr_full")) begin
+        for (int d = 1; d < 6; d++) write_attempt(attempt++, int'(GA_TRK_Q_START_DONE), d);
+        for (int d = 1; d < 7; d++) write_attempt(attempt++, int'(GA_TRK_Q_STOP_DONE), d);
+        for (int d = 0; d < 7; d++) write_attempt(attempt++, int'(GA_TRK_Q_LATE), d);
+      end
+    end
+
+    // a complete set after the cut ones
+    reg_write(GA_TRK_R_RPT_EN_LO, 32'hFFFF_FFFF);
+    reg_write(GA_TRK_R_RPT_EN_HI, 32'h0000_FFFF);
+    bank_enable(1'b1);
+    fe_mode = FE_NOMINAL;
+    run_samples(600);
+    for (int c = 0; c < GA_TRK_CHANNELS; c += 3) cmd_issue(cmd_blind(c, lead_count(), 0, 0, 1));
+    tic_arm(lead_count() + 3000, 0);
+    run_ms(3.0);
+    checkpoint("set after the cuts");
+    meas_now("set after the cuts");
+
+    note($sformatf("%0d overruns, %0d SNAPs in progress at the overrun written whole", attempt,
+                   snap_whole));
+    for (int t = 0; t < 4; t++) begin
+      string where = t == 0 ? "after the take" : "with a row left";
+      note($sformatf("overruns in %s: %0d, in its row writes %s %0d, after its rows %0d",
+                     type_name(t), wr_started[t], where, wr_writing[t], wr_rows_done[t]));
+    end
+    check(wr_writing[GA_TRK_Q_START_DONE] > 0,
+          "c_trk_ovr_start_done_rows: no overrun met a START_DONE with a control row left");
+    check(wr_writing[GA_TRK_Q_STOP_DONE] > 0,
+          "c_trk_ovr_stop_done_rows: no overrun met a STOP_DONE with a control row left");
+    check(wr_started[GA_TRK_Q_INT] >= 3 && wr_writing[GA_TRK_Q_INT] > 0,
+          "c_trk_ovr_int: no overrun met an INT before its take and in its row writes");
   endtask
 
 endclass
