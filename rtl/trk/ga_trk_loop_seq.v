@@ -193,6 +193,30 @@ module ga_trk_loop_seq #(
   wire sel_track = (sel_state == GA_TRK_ST_TRACK);
 
   // ---------------------------------------------------------------------------
+  // Withdrawn entry
+  // ---------------------------------------------------------------------------
+  // An overrun clears the correlator's queue register, so an entry can
+  // vanish before it is taken. The engine then drops it and returns to
+  // idle, where the overrun is handled. In the cycle it vanishes no row
+  // write, output, status write or error of the entry goes out, because the
+  // interlock no longer holds the channel from the correlator.
+  reg entry_popped_q;
+  wire entry_gone = eng_entry_q && !eng_idle && (eng_state_q != ENG_OVR) && !entry_popped_q &&
+      !corr_q_valid;
+
+  assign write_run = (eng_state_q == ENG_WRITE) && !entry_gone;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_popped_q <= 1'b0;
+    end else if (bank_clear || eng_idle || entry_gone) begin
+      entry_popped_q <= 1'b0;
+    end else if (q_pop) begin
+      entry_popped_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Output
   // ---------------------------------------------------------------------------
   // The output is driven from the engine's own registers and the offered
@@ -246,15 +270,15 @@ module ga_trk_loop_seq #(
     out_row   = {ROW_W{1'b0}};
     out_data  = report_word;
     case (eng_state_q)
-      ENG_REPORT: out_valid = 1'b1;
+      ENG_REPORT: out_valid = !entry_gone;
       ENG_SNAP: begin
-        out_valid = 1'b1;
+        out_valid = !entry_gone;
         out_type  = GA_TRK_O_MEAS;
         out_row   = eng_step_q[ROW_W-1:0];
         out_data  = snap_row;
       end
       ENG_SET_DONE: begin
-        out_valid = 1'b1;
+        out_valid = !entry_gone;
         out_type  = GA_TRK_O_SET_DONE;
         out_chan  = {CHAN_W{1'b0}};
         out_data  = {DW{1'b0}};
@@ -449,9 +473,6 @@ module ga_trk_loop_seq #(
             end
             GA_TRK_Q_LATE: begin
               kind_next = KIND_DONE;
-              err_set   = 1'b1;
-              err_code  = GA_TRK_ERR_LATE;
-              err_chan  = head_chan;
               nx_state  = running(sel_state) ? GA_TRK_ST_LOST : GA_TRK_ST_IDLE;
               nx_reason = GA_TRK_RS_LATE;
               write_go  = 1'b1;
@@ -517,17 +538,22 @@ module ga_trk_loop_seq #(
         end
       end
 
+      // A LATE sets its error with its report, so an overrun that withdraws
+      // the entry first leaves no error behind.
       ENG_REPORT: begin
-        if (regs_out_ready) begin
+        if (regs_out_ready && !entry_gone) begin
           st_we    = 1'b1;
           q_pop    = eng_entry_q && (eng_kind_q == KIND_DONE);
+          err_set  = eng_entry_q && (eng_kind_q == KIND_DONE) && (nx_reason_q == GA_TRK_RS_LATE);
+          err_code = GA_TRK_ERR_LATE;
+          err_chan = eng_chan_q;
           cmd_next = 1'b0;
           eng_next = ENG_IDLE;
         end
       end
 
       ENG_SNAP: begin
-        if (regs_out_ready) begin
+        if (regs_out_ready && !entry_gone) begin
           if (eng_step_q[ROW_W-1:0] == 2'd3) begin
             q_pop    = 1'b1;
             eng_next = ENG_IDLE;
@@ -536,7 +562,7 @@ module ga_trk_loop_seq #(
       end
 
       ENG_SET_DONE: begin
-        if (regs_out_ready) begin
+        if (regs_out_ready && !entry_gone) begin
           q_pop    = 1'b1;
           eng_next = ENG_IDLE;
         end
@@ -567,28 +593,6 @@ module ga_trk_loop_seq #(
   wire step_hold = path_wait || (eng_state_q == ENG_SNAP && !regs_out_ready);
 
   assign int_take = eng_idle && (eng_next == ENG_MICRO) && (kind_next == KIND_INT);
-
-  // An overrun clears the correlator's queue register, so an entry can
-  // vanish before it is taken. The engine then drops it and returns to
-  // idle, where the overrun is handled, instead of working on a cleared
-  // entry.
-  reg entry_popped_q;
-  wire entry_gone = eng_entry_q && !eng_idle && (eng_state_q != ENG_OVR) && !entry_popped_q &&
-      !corr_q_valid;
-
-  // A row write stops in the cycle its entry vanishes, because the
-  // interlock no longer holds the channel from the correlator then.
-  assign write_run = (eng_state_q == ENG_WRITE) && !entry_gone;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_popped_q <= 1'b0;
-    end else if (bank_clear || eng_idle || entry_gone) begin
-      entry_popped_q <= 1'b0;
-    end else if (q_pop) begin
-      entry_popped_q <= 1'b1;
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
