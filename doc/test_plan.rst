@@ -814,13 +814,14 @@ trk_gap_ovr_write     46 to 48 channels, five of them (35 among them)
                       started in one block that also holds a STOP, a STOP
                       too late and a TIC, the next block at one sample per
                       cycle after a gap, its last sample held until a
-                      START_DONE, an INT or a STOP_DONE meets the idle loop
-                      engine and then for a planned delay, in 15 overruns.
-                      The entries the bank took against the model's, then
-                      the reports, CHAN_STATUS, CMD_ERR, the window and the
-                      NCO words, and the restart. Fails unless an overrun
-                      meets a START_DONE and a STOP_DONE with a control row
-                      left and an INT in its row writes
+                      START_DONE, an INT, a STOP_DONE or a LATE meets the
+                      idle loop engine and then for a planned delay, in 33
+                      overruns. The entries the bank took against the
+                      model's, then the reports, CHAN_STATUS, CMD_ERR, the
+                      window and the NCO words, and the restart. Fails
+                      unless overruns meet a START_DONE, a STOP_DONE and a
+                      LATE with a control row left, a command entry after
+                      its last row write and an INT in its row writes
 trk_cov_limits        six channels on noise with full loop gains, no gain
                       shifts and LOST_N 0, started with the carrier word
                       next to the top and the bottom of its range and the
@@ -967,16 +968,11 @@ These tests have the limits below.
   specification whatever the bank does, because reset clears CTRL.ENABLE.
   trk_err_reset would see such a sample only if it survived into block 0
   after the enable.
-* The overrun cut is counted from control row writes, so an overrun block
-  with a command or an integration that ends in LOST among its entries is
-  not modelled exactly. trk_err_overrun has none. A snapshot withdrawn by
-  an overrun is covered by trk_gap_ovr_snap (section 8.2).
-  trk_gap_ovr_write gives the cut the entries the bank took instead.
-* trk_gap_ovr_write leaves out overruns in the cycle of an entry's last
-  control row write and inside a LATE. With ``+wr_full`` it sweeps them,
-  and the bank then completes the withdrawn entry (state change and
-  report) and keeps the CMD_ERR.LATE of a cut LATE, against design
-  specification 4.1 and 4.9.
+* trk_err_overrun counts the overrun cut from control row writes, which is
+  exact only while the overrun block holds no command entry and no
+  integration that ends in LOST, and the test has none. trk_gap_ovr_write
+  gives the cut the entries the bank took, and trk_gap_ovr_snap covers a
+  snapshot withdrawn by an overrun (section 8.2).
 * The write for channel 47 between a handover and the read of its rows,
   with the sample in the block handed over, is not issued (see above).
 

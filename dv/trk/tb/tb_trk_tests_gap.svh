@@ -1372,8 +1372,8 @@ class trk_tests_gap extends trk_tests_mut;
   // entry. The model holds the entries of X, and the cut gives it those the
   // DUT took before the overrun: an entry cut before it was taken is dropped
   // (design specification 4.1, 4.9). +wr_type=T +wr_delay=D runs one
-  // attempt, +wr_full adds the delays the plan leaves out, and
-  // +eng_trace_at=N prints the engine cycle by cycle around overrun N.
+  // attempt, and +eng_trace_at=N prints the engine cycle by cycle around
+  // overrun N.
   // verilog_format: off
   localparam integer WR_STARTS   = 5;
   localparam integer WR_GAP_MAX  = 1500;
@@ -1651,11 +1651,15 @@ class trk_tests_gap extends trk_tests_mut;
   // START_DONE or STOP_DONE writes its last row 2 to 5 cycles after it
   // starts and is taken in the cycle after, so delays 6 and 7 land after the
   // take. An INT is taken at step 2 and writes its rows about 68 cycles
-  // after it starts. +wr_full adds the delays between, where the overrun can
-  // meet the last row write, and LATE entries.
+  // after it starts. The delays between meet the last row write of a
+  // START_DONE, STOP_DONE or LATE.
   // verilog_format: off
-  localparam int WR_PLAN_TYPE [15] = '{1, 1, 1, 1, 1, 1, 0, 0, 0, 0,  0,  0,  2, 2, 2};
-  localparam int WR_PLAN_DELAY[15] = '{0, 0, 0, 0, 6, 7, 0, 1, 2, 66, 67, 68, 0, 0, 7};
+  localparam int WR_PLAN_TYPE [33] = '{1, 1, 1, 1, 1, 1, 0, 0, 0, 0,  0,  0,  2, 2, 2,
+                                       1, 1, 1, 1, 1, 2, 2, 2, 2, 2,  2,  3,  3, 3, 3,
+                                       3, 3, 3};
+  localparam int WR_PLAN_DELAY[33] = '{0, 0, 0, 0, 6, 7, 0, 1, 2, 66, 67, 68, 0, 0, 7,
+                                       1, 2, 3, 4, 5, 1, 2, 3, 4, 5,  6,  0,  1, 2, 3,
+                                       4, 5, 6};
   // verilog_format: on
 
   task test_gap_ovr_write();
@@ -1671,11 +1675,6 @@ class trk_tests_gap extends trk_tests_mut;
       write_attempt(attempt++, etype, delay);
     end else begin
       foreach (WR_PLAN_TYPE[i]) write_attempt(attempt++, WR_PLAN_TYPE[i], WR_PLAN_DELAY[i]);
-      if ($test$plusargs("wr_full")) begin
-        for (int d = 1; d < 6; d++) write_attempt(attempt++, int'(GA_TRK_Q_START_DONE), d);
-        for (int d = 1; d < 7; d++) write_attempt(attempt++, int'(GA_TRK_Q_STOP_DONE), d);
-        for (int d = 0; d < 7; d++) write_attempt(attempt++, int'(GA_TRK_Q_LATE), d);
-      end
     end
 
     // a complete set after the cut ones
@@ -1701,6 +1700,11 @@ class trk_tests_gap extends trk_tests_mut;
           "c_trk_ovr_start_done_rows: no overrun met a START_DONE with a control row left");
     check(wr_writing[GA_TRK_Q_STOP_DONE] > 0,
           "c_trk_ovr_stop_done_rows: no overrun met a STOP_DONE with a control row left");
+    check(wr_writing[GA_TRK_Q_LATE] > 0,
+          "c_trk_ovr_late_rows: no overrun met a LATE with a control row left");
+    check(wr_rows_done[GA_TRK_Q_START_DONE] + wr_rows_done[GA_TRK_Q_STOP_DONE] +
+          wr_rows_done[GA_TRK_Q_LATE] > 0,
+          "c_trk_ovr_last_row: no overrun met a command entry after its last row write");
     check(wr_started[GA_TRK_Q_INT] >= 3 && wr_writing[GA_TRK_Q_INT] > 0,
           "c_trk_ovr_int: no overrun met an INT before its take and in its row writes");
   endtask
