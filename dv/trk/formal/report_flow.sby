@@ -17,8 +17,8 @@ cover_long_c4f4   cover long c4f4
 prove: mode prove
 prove: depth 10
 cover: mode cover
-short: depth 70
-long: depth 130
+short: depth 90
+long: depth 150
 long: skip 100
 timeout 300
 vcd_sim on

@@ -462,18 +462,22 @@ module report_flow_formal #(
   // ---------------------------------------------------------------------------
   // Cover environment
   // ---------------------------------------------------------------------------
-  // Cover runs use CTRL, RPT_EN_LO, DROP_COUNT and RPT_HI alone, with no
-  // command or coefficient access, and the correlator sends INT and
-  // START_DONE entries only, so that the solver reaches whole updates
-  // within the depth.
+  // Cover runs use CTRL, RPT_EN_LO, DROP_COUNT, RPT_HI, CMD_CODE and CMD
+  // alone, with START as the only command and no coefficient access, and
+  // the correlator sends INT and START_DONE entries only, so that the
+  // solver reaches whole updates within the depth. A START_DONE acts only
+  // on a channel that a START has put in WAIT.
 `ifdef REPORT_COVER_QUIET
   wire [13:0] quiet_addr = paddr;
 
   always @(*) begin
     quiet_regs :
     assume (!psel || quiet_addr == GA_TRK_R_CTRL || quiet_addr == GA_TRK_R_RPT_EN_LO ||
-                         quiet_addr == GA_TRK_R_DROP_COUNT || quiet_addr == GA_TRK_R_RPT_HI);
+                         quiet_addr == GA_TRK_R_DROP_COUNT || quiet_addr == GA_TRK_R_RPT_HI ||
+                         quiet_addr == GA_TRK_R_CMD_CODE || quiet_addr == GA_TRK_R_CMD);
     quiet_enable : assume (!(psel && quiet_addr == GA_TRK_R_CTRL) || pwdata[0]);
+    quiet_start :
+    assume (!(psel && quiet_addr == GA_TRK_R_CMD) || pwdata[1:0] == GA_TRK_OP_START);
     quiet_queue :
     assume (!corr_q_valid || corr_q_type == GA_TRK_Q_INT || corr_q_type == GA_TRK_Q_START_DONE);
   end

@@ -248,14 +248,16 @@ module update_rule_formal #(
     assume (!cf_hold_q || (regs_cf_req && regs_cf_we == cf_we_q && regs_cf_addr == cf_addr_q));
   end
 
-  // Cover runs drive the tracked channel alone, started by a START_DONE
-  // entry, with no command, coefficient access, overrun or output stall, so
-  // that the solver reaches a whole update within the depth.
+  // Cover runs drive the tracked channel alone, started by a START command
+  // and its START_DONE entry, with no other command, coefficient access,
+  // overrun or output stall, so that the solver reaches a whole update
+  // within the depth.
 `ifdef UPDATE_COVER_QUIET
   always @(*) begin
     quiet_enable : assume (regs_enable == rst_n);
     quiet_no_ovr : assume (!buf_ovr);
-    quiet_no_cmd : assume (!regs_cmd_valid);
+    quiet_start :
+    assume (!regs_cmd_valid || (regs_cmd_op == GA_TRK_OP_START && regs_cmd_chan == track_chan));
     quiet_no_coef : assume (!regs_cf_req);
     quiet_ready : assume (regs_out_ready);
     quiet_queue :
