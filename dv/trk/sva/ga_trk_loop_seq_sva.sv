@@ -23,10 +23,17 @@ module ga_trk_loop_seq_sva (
     input logic       q_pop,
     input logic       q_discard,
     input logic       path_last,
-    input logic       loop_busy
+    input logic       loop_busy,
+    input logic [2:0] sel_state,
+    input logic [3:0] eng_state
 );
 
   localparam logic [2:0] Q_INT = 3'd0;
+  localparam logic [2:0] Q_START_DONE = 3'd1;
+  localparam logic [2:0] Q_LATE = 3'd3;
+  localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_LOST = 3'd4;
+  localparam logic [3:0] ENG_OVR = 4'd8;
   localparam int STEP_LAST = 127;
 
   logic sva_reset_seen = 1'b0;
@@ -90,6 +97,29 @@ module ga_trk_loop_seq_sva (
       !(q_discard && regs_enable) || eng_idle);
 
   // ---------------------------------------------------------------------------
+  // Entries of stopped channels
+  // ---------------------------------------------------------------------------
+  // The idle engine reads the state of the offered entry's channel when it
+  // starts no command. A START_DONE, STOP_DONE or LATE of an IDLE or LOST
+  // channel is dropped there and never worked on.
+  wire sva_head_cmd = corr_q_valid && (corr_q_type >= Q_START_DONE) && (corr_q_type <= Q_LATE);
+  wire sva_head_stopped = (sel_state == ST_IDLE) || (sel_state == ST_LOST);
+  wire sva_stopped_entry = regs_enable && eng_idle && !cmd_start && sva_head_cmd &&
+      sva_head_stopped;
+
+  a_stopped_entry_dropped :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      !(sva_stopped_entry && seq_go) || loop_q_ready);
+
+  a_stopped_entry_idle :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      sva_stopped_entry |=> !regs_enable || eng_idle || (eng_state == ENG_OVR));
+
+  c_stopped_entry_dropped :
+  cover property (@(posedge clk) disable iff (!sva_rst_n)
+      sva_stopped_entry && seq_go && loop_q_ready);
+
+  // ---------------------------------------------------------------------------
   // Start after the coefficient rows are cleared
   // ---------------------------------------------------------------------------
   a_wait_for_coef :
@@ -134,5 +164,7 @@ bind ga_trk_loop_seq ga_trk_loop_seq_sva u_sva (
     .q_pop         (q_pop),
     .q_discard     (q_discard),
     .path_last     (path_last),
-    .loop_busy     (loop_busy)
+    .loop_busy     (loop_busy),
+    .sel_state     (sel_state),
+    .eng_state     (eng_state_q)
 );
