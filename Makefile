@@ -124,10 +124,10 @@ MUTANT_TRK_JOBS ?= 6
 mutants: mutants-acq mutants-trk
 
 mutants-acq:
-	dv/mutants/run_mutants "$(MUTANT_UNITS)" $(MUTANT_JOBS) dv/mutants/mutants.tsv
+	BUILD=$(BUILD) dv/mutants/run_mutants "$(MUTANT_UNITS)" $(MUTANT_JOBS) dv/mutants/mutants.tsv
 
 mutants-trk:
-	dv/mutants/run_mutants "$(MUTANT_TRK_UNITS)" $(MUTANT_TRK_JOBS) dv/mutants/mutants_trk.tsv
+	BUILD=$(BUILD) dv/mutants/run_mutants "$(MUTANT_TRK_UNITS)" $(MUTANT_TRK_JOBS) dv/mutants/mutants_trk.tsv
 
 # -----------------------------------------------------------------------------
 # Per-landing checks
