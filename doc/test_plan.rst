@@ -1377,12 +1377,15 @@ until they are updated.
 
 The cover tasks narrow the environment so that the solver reaches whole
 updates within the depth. The update rule cover drives the tracked channel
-alone, started by a START_DONE entry, with no command, COEF access,
-overrun or output stall. The report flow covers use CTRL, RPT_EN_LO,
-DROP_COUNT and RPT_HI alone, with INT and START_DONE entries only. The
-first 32 cycles after reset clear the coefficient rows, and an update takes
+alone, started by a START command and its START_DONE entry, with no other
+command, COEF access, overrun or output stall. The report flow covers use
+CTRL, RPT_EN_LO, DROP_COUNT, RPT_HI, CMD_CODE and CMD alone, with START as
+the only command and INT and START_DONE entries only. A START_DONE of a
+channel that is not live is dropped, so a channel must be put in WAIT by a
+START first. The first 32 cycles after reset clear the coefficient rows, a
+START takes 17 microcode steps and three row writes, and an update takes
 66 microcode steps before its row writes, so the first prompt report comes
-about 100 cycles after reset. The long cover tasks check from step 100 on
+about 130 cycles after reset. The long cover tasks check from step 100 on
 only, which spares the solver the shorter depths.
 
 8.6.4 Tasks and results
@@ -1396,36 +1399,37 @@ task                           mode    content
 =============================  ======  ================================================
 report_flow prove_c4f4         prove   k-induction, depth 10, FIFO depth 4
 report_flow prove_c4f64        prove   k-induction, depth 10, FIFO depth 64
-report_flow cover_short_c4f4   cover   depth 70, FIFO depth 4
-report_flow cover_long_c4f4    cover   steps 100 to 130, FIFO depth 4
+report_flow cover_short_c4f4   cover   depth 90, FIFO depth 4
+report_flow cover_long_c4f4    cover   steps 100 to 150, FIFO depth 4
 update_rule prove_c4           prove   k-induction, depth 8
-update_rule cover_c4           cover   steps 100 to 120
+update_rule cover_c4           cover   steps 100 to 140
 =============================  ======  ================================================
 
 Every task uses ``smtbmc bitwuzla`` and passes. Induction closes at depth 5
 for the update rule and at depth 8 for the report flow, which fails
 induction at depth 7 (report_drop_cause) and is run at depth 10. The two
-runs go side by side, and ``make formal-trk-flow`` took 2 min 5 s to
-2 min 27 s of wall time in three runs on the shared 8-core machine, most
-of it in cover_long_c4f4. The steps
-at which the covers are reached (``make formal-trk-flow``,
-``build/formal_trk_flow/covers.txt``) are listed below.
+runs go side by side. With ``TRK_FLOW_JOBS=1``, so one task at a time in
+each run, ``make formal-trk-flow`` took 4 min 20 s of wall time in one run
+on the shared 8-core machine. The solver took 149 s for cover_long_c4f4,
+84 s for cover_short_c4f4 and 86 s for update_rule cover_c4, and under
+30 s for each proof. The steps at which the covers are reached (``make
+formal-trk-flow``, ``build/formal_trk_flow/covers.txt``) are listed below.
 
 ==========================  ====  ==================================================
 cover                       step  state
 ==========================  ====  ==================================================
 report_overrun_withdrawn    10    an entry taken and dropped by the halted engine
 report_int_dropped          34    an INT of a channel that is not live dropped
-report_drop_counted         52    the first report dropped by a full FIFO counted
+report_drop_counted         81    the first report dropped by a full FIFO counted
 update_read_held_back       100   a control read of the channel held back during
                                   its update
-report_prompt_written       109   a prompt report written into the FIFO
-report_disabled             111   a prompt report without CHANGE held back by a
+report_prompt_written       130   a prompt report written into the FIFO
+update_report_running       132   a prompt report that leaves the channel running
+report_disabled             132   a prompt report without CHANGE held back by a
                                   clear RPT_EN bit
-update_report_running       111   a prompt report that leaves the channel running
-update_read_after           112   a control read granted after the update wrote
+update_read_after           133   a control read granted after the update wrote
                                   row 0
-report_prompt_dropped       124   a prompt report dropped by a full FIFO
+report_prompt_dropped       145   a prompt report dropped by a full FIFO
 ==========================  ====  ==================================================
 
 Steps of 100 and more are bounded below by the start of checking, so the
@@ -1628,12 +1632,15 @@ every point and the tests behind it.
 
 The cover statements of the checkers in ``dv/trk/sva`` are printed with
 their counts under a heading of their own and do not decide the target.
-One of them has no hit: c_saturate of ga_trk_lane_acc_sva, which records
-the IE accumulator at its limit. A 20 ms integration of a noiseless signal
-at full amplitude brings the prompt sum to about 8.7 million against the
-limit of 8,388,607, and the early sum with the smallest spacing stays
-about 6 % lower, so IE saturates only with the early replica on the code
-edge, which no test holds. c_acc_saturated records the saturation of any
+Two of them have no hit. c_stopped_entry_dropped of ga_trk_loop_seq_sva
+records a START_DONE, STOP_DONE or LATE of an IDLE or LOST channel
+dropped by the idle engine. No test queues such an entry, for example
+behind an INT that makes its channel LOST. c_saturate of
+ga_trk_lane_acc_sva records the IE accumulator at its limit. A 20 ms
+integration of a noiseless signal at full amplitude brings the prompt
+sum to about 8.7 million against the limit of 8,388,607, and the early sum
+with the smallest spacing stays about 6 % lower, so IE saturates only with
+the early replica on the code edge, which no test holds. c_acc_saturated records the saturation of any
 of the six sums.
 
 8.9 Code coverage
@@ -1672,15 +1679,11 @@ arm of ``sl_state``                SL_* codes
                                    48 channels
 ``ga_trk_loop_seq.v`` OP test      a CMD write with OP 0 is refused at the
                                    write
-``ga_trk_loop_seq.v`` LATE entry   a LATE is queued only for a live channel
-of a stopped channel               with an outstanding command, and nothing
-                                   else changes its state before the entry
-                                   is processed
 ``ga_trk_regs_config.v`` LOAD      a block and an update end well within the
 counters held at their maximum     65,535 and 255 cycles of the counters
 =================================  ==========================================
 
-The figures per unit are given below, as measured by ``make coverage``
+The figures per unit are given below, as measured by ``make coverage-trk``
 on the 28 top-level tests of 8.2 to 8.4 that run on ``tb_ga_trk``.
 
 =====================  ====================  ====================
@@ -1689,14 +1692,14 @@ unit                   line                  branch
 ga_trk_buf             100.0 % (9/9)         100.0 % (16/16)
 ga_trk_corr*           100.0 % (89/89)       100.0 % (218/218)
 ga_trk_lane*           100.0 % (66/66)       100.0 % (38/38)
-ga_trk_loop*           100.0 % (239/239)     99.3 % (270/272)
+ga_trk_loop*           100.0 % (238/238)     99.3 % (271/273)
 ga_trk_regs*           100.0 % (27/27)       100.0 % (97/97)
 lib                    100.0 % (2/2)         100.0 % (6/6)
-total                  100.0 % (432/432)     99.7 % (645/647)
+total                  100.0 % (431/431)     99.7 % (646/648)
 =====================  ====================  ====================
 
-Without the exclusions the totals are 99.1 % (432/436) and 98.9 %
-(645/652). Every cover point of ``trk_cover_points.sv`` is hit.
+Without the exclusions the totals are 99.1 % (431/435) and 99.1 %
+(646/652). Every cover point of ``trk_cover_points.sv`` is hit.
 
 The branches not reached are listed below. They are reachable and are
 left in the figures.
