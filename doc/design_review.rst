@@ -149,9 +149,14 @@ has been run on the current design, and with what outcome.
        up. The layout moves every cell that drives one SRAM input alone to
        the macro edge before detailed placement. A write that reaches the RAM
        on the cycle after a capture start or abort belongs to the old
-       capture, and the capture assertions count it so.
+       capture, and the capture assertions count it so. The SDC keeps a
+       clock uncertainty of 0.3 ns for hold as for setup. Timing after
+       clock tree synthesis uses propagated clocks, so skew is computed and
+       the uncertainty is the whole allowance for on-chip variation between
+       the launch and capture clock paths, which no derate models.
      - ``make pnr``, ``top_capture_edges``, every top-level test
-     - run, passes
+     - run, passes: worst fast-corner hold slack +0.061 ns with 0.3 ns
+       of hold uncertainty (``make pnr-acq``)
 
 2 Tracking bank
 ===============
@@ -241,5 +246,41 @@ each one. A test name is a target ``make test-<name>``.
        code Doppler among its trials), and the bit-exact comparison of
        every report with the dither on in every tracking top-level test
      - steady-state run made (``make accept-trk-steady``): RMS code error
-       0.0499 chip over the zero-Doppler trials and 0.0511 chip over all,
+       0.0513 chip over the zero-Doppler trials and 0.0633 chip over all,
        against 0.05 chip (a known issue); bit-exact comparison run, passes
+   * - DR-T6
+     - An INT that made its channel LOST (WEAK) could have a STOP_DONE of
+       the same slot behind it, or a LATE of the next block. The loop
+       engine processed both. The STOP_DONE made the LOST channel IDLE with
+       a state report, and the LATE set CMD_ERR.LATE and sent a state
+       report with reason LATE. Found in a top-level simulation, not by the
+       plan review.
+     - medium
+     - A START_DONE, STOP_DONE or LATE of a channel that is IDLE or LOST
+       when the loop engine reaches it is dropped without a report or an
+       error, like an INT of a channel that is not running (design
+       specification 4.7).
+     - ``trk_gap_lost_cmd``: a STOP in time a few samples after the epoch
+       that makes the channel LOST, and a STOP and a CONFIG too late with
+       the LATE behind that INT, each entry seen in the queue.
+       a_stopped_entry_dropped in ga_trk_loop_seq_sva
+     - run, passes
+   * - DR-T7
+     - An overrun withdrew a START_DONE, STOP_DONE or LATE while the loop
+       engine wrote its control rows. One row write went out in the cycle
+       the entry vanished, outside the interlock, and a_ctl_write_pending
+       fired. An overrun on the cycle of the last row write let the engine
+       complete the withdrawn entry with its state report (a STOP_DONE left
+       the channel IDLE instead of LOST (OVERRUN)), and a LATE set
+       CMD_ERR.LATE as soon as the engine took it up, so a withdrawn LATE
+       left its error. Found by the bound assertion and an overrun sweep in
+       simulation, not by the plan review.
+     - medium
+     - In the cycle an entry vanishes, none of its row writes, outputs,
+       status writes or its take goes out, and the engine returns to idle.
+       A LATE sets its error with its state report.
+     - ``trk_gap_ovr_write``: 33 overruns at planned points of the loop
+       engine's work on a START_DONE, STOP_DONE, LATE or INT, the cut given
+       the entries the bank took, every report and status against the
+       model. a_ctl_write_pending in ga_trk_loop_sva
+     - run, passes
