@@ -9,7 +9,7 @@ peaks and a 48-bit time tag through an APB3 register interface. The block is
 written in Verilog-2005 for IHP SG13G2 at 65.472 MHz, and four instances are
 meant to share one sample bus.
 
-This is release 1.1. It holds the acquisition engine, whose RTL is unchanged since release 1.0, and the first companion block, a 48-channel tracking correlator bank (ga_trk, section "Tracking correlator bank" below). Every feature of both blocks is built, their per-landing checks pass, and the layout of each meets every criterion of `make pnr` at the slow and fast corners. The bank misses its area limit (39,075 cells against 30,000) and three of its five performance figures, which the known issues list. The measured results below are those of the release RTL.
+This is release 1.2. It holds the acquisition engine, whose RTL is unchanged since release 1.0, and the first companion block, a 48-channel tracking correlator bank (ga_trk, section "Tracking correlator bank" below), whose loop engine changed in this release. Every feature of both blocks is built, their per-landing checks pass, and the layout of each meets every criterion of `make pnr` at the slow and fast corners with a clock uncertainty of 0.3 ns for setup and hold. The bank misses its area limit (39,026 cells against 30,000) and two of its five performance figures, which the known issues list. The measured results below are those of the release RTL.
 
 ## Block diagram
 
@@ -89,12 +89,12 @@ Each figure below was measured by the make target named with it. The requirement
 | standard cells per instance, SRAM macros excluded | 29,355 | under 30,000 | `make synth-acq` |
 | worst slow-corner setup slack at 65.472 MHz, netlist before placement | +4.20 ns | no negative slack | `make synth-acq` |
 | layout: die and core area per instance | 2.271 mm2 (2,390 x 950 um) and 2.132 mm2 | | `make pnr` |
-| layout: utilization, cells and macros over core | 70.1% | | `make pnr` |
-| layout: standard cells after layout, macros, fill and decap apart | 37,075 | | `make pnr` |
-| layout: hold repair cells among them | 3,689 (over 6,000 in the layout of the previous RTL and SDC) | | `make pnr` |
-| layout: nets routed, router DRC violations | 37,386 of 37,386, 0 | every net routed, no violation | `make pnr` |
-| layout: worst setup slack, slow and fast corner | +1.410 ns, +4.025 ns | no negative slack | `make pnr` |
-| layout: worst hold slack, slow and fast corner | +0.433 ns, +0.131 ns | no negative slack | `make pnr` |
+| layout: utilization, cells and macros over core | 72.7% | | `make pnr` |
+| layout: standard cells after layout, macros, fill and decap apart | 40,362 | | `make pnr` |
+| layout: hold repair cells among them | 6,976 | | `make pnr` |
+| layout: nets routed, router DRC violations | 40,673 of 40,673, 0 | every net routed, no violation | `make pnr` |
+| layout: worst setup slack, slow and fast corner, clock uncertainty 0.3 ns | +0.224 ns, +3.535 ns | no negative slack | `make pnr` |
+| layout: worst hold slack, slow and fast corner, clock uncertainty 0.3 ns | +0.543 ns, +0.061 ns | no negative slack | `make pnr` |
 | abort to ABORT_DONE, one job running and seven queued | 27 cycles | at most 256 (specification) | `make test-top_abort` |
 | abort bound for any state, registers and sequencer | at most 8 x (queue depth + 2) = 80 cycles, proved | at most 256 (specification) | `make formal` |
 | forward then inverse transform error | within 2 + M/128 | specification bound | `make test-fft_inverse` |
@@ -112,11 +112,11 @@ The cells per unit from `make synth-acq` are: transform engine 13,093, capture 3
 
 ## Layout
 
-The layout places the eight SRAM macros in two rows along the upper and lower core edges with the logic between them (syn/macro_place.tcl). The capture RAM stays at the far end of the lower row, away from the front end. Instead, ga_capture drives every input of the capture RAM from a flop, and syn/macro_inputs.tcl moves every cell that drives exactly one SRAM input to the macro edge in front of its pin before detailed placement. Each SRAM input is then reached over a short net, whose routed load matches its placement estimate. The SDC gives hold a clock uncertainty of 0.1 ns apart from the 0.3 ns of setup, because hold is checked on one clock edge, where cycle jitter does not apply. Together these removed the fast-corner hold miss at the capture RAM of the previous layout and over a third of its hold repair cells.
+The layout places the eight SRAM macros in two rows along the upper and lower core edges with the logic between them (syn/macro_place.tcl). The capture RAM stays at the far end of the lower row, away from the front end. Instead, ga_capture drives every input of the capture RAM from a flop, and syn/macro_inputs.tcl moves every cell that drives exactly one SRAM input to the macro edge in front of its pin before detailed placement. Each SRAM input is then reached over a short net, whose routed load matches its placement estimate, and syn/cts_hold.tcl repairs hold at the SRAM inputs once more with 0.4 ns of extra margin. The SDC (syn/constraint.sdc) gives setup and hold the same clock uncertainty of 0.3 ns and sets no derate. The final timing is taken after clock tree synthesis with propagated clocks, so skew is computed and the 0.3 ns is the whole allowance for on-chip variation between the launch and capture clock paths. The hold repair for it adds 6,976 cells, and the worst hold slack is +0.061 ns at the fast corner, on the transform engine's datapath.
 
 ## Tracking correlator bank (ga_trk)
 
-ga_trk is the first companion block: 48 GPS L1 C/A tracking channels on the same sample bus and clock as the acquisition engine. Samples are written into a double-buffered block buffer of 2,048 samples, and while one block arrives the correlator runs the 48 channel slots one after the other over the previous one, 16 samples per cycle, with each channel's state in RAM between its turns and in one set of registers during its turn. Integrations go to one shared loop engine, which computes the discriminators and filters and writes the NCO words that the correlator uses from the next block on. Its interface and design are specified in doc/trk_interface.rst and doc/trk_design.rst, and its register header is sw/include/ga_trk_regs.h. The bank is part of release 1.1, and its ID register reads 0x47540101 (version 1.1).
+ga_trk is the first companion block: 48 GPS L1 C/A tracking channels on the same sample bus and clock as the acquisition engine. Samples are written into a double-buffered block buffer of 2,048 samples, and while one block arrives the correlator runs the 48 channel slots one after the other over the previous one, 16 samples per cycle, with each channel's state in RAM between its turns and in one set of registers during its turn. Integrations go to one shared loop engine, which computes the discriminators and filters and writes the NCO words that the correlator uses from the next block on. Its interface and design are specified in doc/trk_interface.rst and doc/trk_design.rst, and its register header is sw/include/ga_trk_regs.h. The bank is part of release 1.2, and its ID register reads 0x47540102 (version 1.2).
 
 ```
  sample bus      +------------+ 16 samples  +---------------------+
@@ -149,24 +149,24 @@ Measured results of the bank, each with the make target that measured it:
 |---|---|---|---|
 | reports, NCO word pairs and measurement sets equal to the bit-exact model | every one, 0 mismatches in trk_single (180,073 checks), trk_multi (169,545), trk_edges (106,802), trk_regs (19,865), trk_late (7,186) and trk_traffic (36,402) | the RTL matches the model exactly | `make test-trk_single`, `make test-trk_multi`, `make test-trk_edges`, `make test-trk_regs`, `make test-trk_late`, `make test-trk_traffic` |
 | the same in the error, limit and reset tests | every one, 0 mismatches in trk_err_cmd (28,847 checks), trk_err_window (25,355), trk_err_overrun (12,259), trk_err_fifo (33,283), trk_err_sat (191,782), trk_err_seq (16,492) and trk_err_reset (20,988) | the RTL matches the model exactly | `make test-trk_err_cmd` and the other six |
-| the same in the tests of the cases the other tests leave open and the coverage tests | every one, 0 mismatches in trk_gap_ovr_snap, trk_gap_tic_lanes, trk_gap_win_cmd, trk_gap_tic_limits, trk_gap_drop, trk_gap_coef_wait, trk_cov_limits, trk_cov_tic, trk_cov_interlock and trk_cov_ovr_read | the RTL matches the model exactly | `make test-trk_gap_ovr_snap` and the other nine |
+| the same in the tests of the cases the other tests leave open and the coverage tests | every one, 0 mismatches in trk_gap_ovr_snap, trk_gap_tic_lanes, trk_gap_win_cmd, trk_gap_tic_limits, trk_gap_drop, trk_gap_coef_wait, trk_gap_lost_cmd, trk_gap_ovr_write, trk_cov_limits, trk_cov_tic, trk_cov_interlock and trk_cov_ovr_read | the RTL matches the model exactly | `make test-trk_gap_ovr_snap` and the other eleven |
 | the same in the short runs of the performance scenarios, one sample per cycle | every one, 0 mismatches in trk_perf_pullin (85,457 checks, 300 ms), trk_perf_steady (85,617, 300 ms), trk_perf_fxp (84,957, 300 ms), trk_perf_dyn (85,107, 300 ms) and trk_perf_lost (67,601, 240 ms) | the RTL matches the model exactly | `make test-trk_perf_pullin` and the other four |
 | 48 channels on 32 signals, every channel in TRACK | all 48 in TRACK by 100 ms in the model, the RTL equal to the model throughout (eased lock test, see the known issues) | | `make test-trk_multi` |
 | worst correlator cycles of one block (LOAD.BLOCK), 48 running channels | 7,522 with every epoch and a TIC in one block, 7,599 and 7,645 with every epoch in one block and the TIC in lane 14 and in lane 15 | under 8,192 | `make test-trk_err_seq`, `make test-trk_gap_tic_lanes` |
 | worst loop engine cycles of one update (LOAD.UPDATE) | 75 | at most 128 | `make test-trk_multi` |
 | CORDIC against atan2 at full scale, 65,536 angles | within 2 LSB (worst 0.63 LSB) | 2 LSB | `make test-trk_cordic_2lsb` |
 | one channel at 45 dB-Hz with 100 Hz and 0.2 chip handover errors, example 1 ms sets | TRACK reached (model at 160 ms), the RTL equal to the model throughout | | `make test-trk_single` |
-| pull-in at 40 dB-Hz from handover errors within 250 Hz and 0.5 chip, 100 trials (seeds 7101 to 7200), model | 94 of 100 in TRACK within 500 ms with the carrier within 25 Hz of the truth, median 157 ms. The other 6 entered TRACK about 500 Hz off the truth. | at least 95% | `make accept-trk-pullin` |
-| steady state at 35 dB-Hz over 2 s after the first TRACK, 24 trials (seeds 7201 to 7224), 8 of them at zero Doppler, model | RMS code error 0.0511 chip (0.0499 at zero Doppler), RMS carrier phase error 16.4 deg (17.8 deg), 2 trials not in TRACK within 1.5 s | at most 0.05 chip and 10 deg | `make accept-trk-steady` |
-| fixed-point loss, bit-exact against double-precision model on the same samples, steady-state scenario, 24 trials (seeds 7301 to 7324) | RMS code error ratio 0.726, RMS carrier phase error ratio 1.011, over the 19 trials with both models in TRACK within 3 s | at most 1.10 | `make accept-trk-loss` |
-| dynamics at 40 dB-Hz and 1 g (51.53 Hz/s), 20 trials (seeds 7401 to 7420), model | TRACK held for 3 s after the first TRACK in 15 of 20 trials. In the other 5 the channel went back to PULL_IN once. | every trial | `make accept-trk-dyn` |
-| loss of signal, 35 to 50 dB-Hz, signal off 300 ms after the first TRACK, 20 trials (seeds 7501 to 7520), model | LOST (WEAK) in every trial, 103 ms to 136 ms after the stop, none before it | within 239 ms (interface datasheet, 4.3) | `make accept-trk-lost` |
-| LOST while a 35 dB-Hz signal is present, steady-state trials, model | 1 of 24 (seed 7218, handover error -243.8 Hz, LOST from PULL_IN without reaching TRACK) | never | `make accept-trk-steady` |
+| pull-in at 40 dB-Hz from handover errors within 250 Hz and 0.5 chip, 100 trials (seeds 7101 to 7200), model | 95 of 100 in TRACK within 500 ms with the carrier within 25 Hz of the truth, median 157 ms, worst 387 ms. The other 5 entered TRACK more than 25 Hz off the truth. | at least 95% | `make accept-trk-pullin` |
+| steady state at 35 dB-Hz over 2 s after the first TRACK, 24 trials (seeds 7201 to 7224), 8 of them at zero Doppler, model | RMS code error 0.0633 chip (0.0513 at zero Doppler, worst trial 0.1405), RMS carrier phase error 18.85 deg (18.54 deg, worst trial 36.70 deg), 3 trials not in TRACK within 1.5 s | at most 0.05 chip and 10 deg | `make accept-trk-steady` |
+| fixed-point loss, bit-exact against double-precision model on the same samples, steady-state scenario, 24 trials (seeds 7301 to 7324) | RMS code error ratio 0.809 (0.0473 against 0.0585 chip), RMS carrier phase error ratio 0.724 (8.84 against 12.21 deg), over the 19 trials with both models in TRACK within 3 s | at most 1.10 | `make accept-trk-loss` |
+| dynamics at 40 dB-Hz and 1 g (51.53 Hz/s), 20 trials (seeds 7401 to 7420), model | TRACK held for 3 s after the first TRACK in 15 of 20 trials. In the other 5 the channel left TRACK. | every trial | `make accept-trk-dyn` |
+| loss of signal, 35 to 50 dB-Hz, signal off 300 ms after the first TRACK, 20 trials (seeds 7501 to 7520), model | LOST (WEAK) in every trial, at most 136.1 ms after the stop, none before it | within 239 ms (interface datasheet, 4.3) | `make accept-trk-lost` |
+| LOST while a 35 dB-Hz signal is present, steady-state trials, model | 0 of 24 | never | `make accept-trk-steady` |
 | double-precision correlator sums against NumPy, 13 integrations | largest difference 1.5e-7 | | `make test-trk_numpy` |
-| standard cells of the bank, SRAM macros excluded | 39,075 | under 30,000 | `make synth-trk` |
+| standard cells of the bank, SRAM macros excluded | 39,026 | under 30,000 | `make synth-trk` |
 | worst slow-corner setup slack at 65.472 MHz, netlist before placement | +4.59 ns | no negative slack | `make synth-trk` |
 | deliberate test bugs (mutants) of the bank | 28 of 30 killed, 2 proved equivalent (T18 by eqy, T31 by a SymbiYosys miter of the loop sequencer), none waived, none open | every row killed or proved, at most two waived | `make mutants-trk` |
-| RTL line and branch coverage over the 28 top-level tests, after listed exclusions | 100% (432 of 432) and 99.7% (645 of 647), 99.1% and 98.9% before | 90% | `make coverage-trk` |
+| RTL line and branch coverage over the 30 top-level tests, after listed exclusions | 100% (431 of 431) and 99.8% (647 of 648), 99.1% and 99.2% before | 90% | `make coverage-trk` |
 | cover points of the bank | 43 of 43 hit | every point hit | `make coverage-trk` |
 | block buffer never writes the half being read, and flags an overrun instead | proved by k-induction (depth 4) at 4 channels with blocks of 1 and 4 words and at 48 channels and 128 words, whole bank with free ports | SymbiYosys proof at reduced size | `make formal-trk-buf` |
 | one user of each of the five RAM ports in any cycle | proved by k-induction (depth 4) at the same sizes | SymbiYosys proof at reduced size | `make formal-trk-buf` |
@@ -174,30 +174,30 @@ Measured results of the bank, each with the make target that measured it:
 | update rule: no control row read of a channel with an integration offered or under update | proved by k-induction (depth 8) at 4 channels, loop engine with free neighbours | SymbiYosys proof at reduced size | `make formal-trk-flow` |
 | synthesized netlist started from X | pready and irq low in reset, pready, pslverr and irq known in every cycle after the release, ID read in the first cycle allowed, every register at its header reset value | every control output known after reset | `make test-gl_trk_reset_x` |
 | layout: die and core area | 1.984 mm2 (2,480 x 800 um) and 1.845 mm2 | | `make pnr-trk` |
-| layout: utilization, cells and macros over core | 56.6% | | `make pnr-trk` |
-| layout: standard cells after layout, macros, fill and decap apart | 45,850 | | `make pnr-trk` |
-| layout: hold repair cells among them | 3,891 | | `make pnr-trk` |
-| layout: nets routed, router DRC violations | 46,151 of 46,151, 0 | every net routed, no violation | `make pnr-trk` |
-| layout: worst setup slack, slow and fast corner | +1.143 ns, +4.407 ns | no negative slack | `make pnr-trk` |
-| layout: worst hold slack, slow and fast corner | +0.470 ns, +0.136 ns | no negative slack | `make pnr-trk` |
-| synthesized netlist, one channel at 45 dB-Hz from START over 13 ms, seed 101 | 13 reports, 5 measurement sets and all CHAN_STATUS and CMD_ERR words equal to the model (1,939 checks, 526 s in Icarus) | the netlist passes one top-level test | `make test-gl_trk_single` |
+| layout: utilization, cells and macros over core | 59.7% | | `make pnr-trk` |
+| layout: standard cells after layout, macros, fill and decap apart | 49,346 | | `make pnr-trk` |
+| layout: hold repair cells among them | 7,505 | | `make pnr-trk` |
+| layout: nets routed, router DRC violations | 49,651 of 49,651, 0 | every net routed, no violation | `make pnr-trk` |
+| layout: worst setup slack, slow and fast corner, clock uncertainty 0.3 ns | +1.123 ns, +4.348 ns | no negative slack | `make pnr-trk` |
+| layout: worst hold slack, slow and fast corner, clock uncertainty 0.3 ns | +0.676 ns, +0.082 ns | no negative slack | `make pnr-trk` |
+| synthesized netlist, one channel at 45 dB-Hz from START over 13 ms, seed 101 | 13 reports, 5 measurement sets and all CHAN_STATUS and CMD_ERR words equal to the model (1,939 checks, 1,013 s in Icarus beside two layouts) | the netlist passes one top-level test | `make test-gl_trk_single` |
 
 The performance figures are those of the bit-exact model. They carry over to the RTL as far as the short runs above, in which the RTL matched the model bit for bit.
 
-The cells per unit from `make synth-trk` are listed below, before and after the second area rework and now, after the lanes' unused second accumulator bank was removed. The coefficient sets moved from the registers unit into rows of the loop state RAM in the second rework.
+The cells per unit from `make synth-trk` are listed below, before and after the second area rework and now, after the lanes' unused second accumulator bank was removed and with the loop engine of release 1.2. The coefficient sets moved from the registers unit into rows of the loop state RAM in the second rework.
 
 | unit | before | after | now |
 |---|---|---|---|
-| correlator slot control, TIC, snapshot, queue and code generators (ga_trk_corr and its modules outside the lanes) | 12,474 | 7,794 | 7,837 |
-| correlator lanes (ga_trk_corr_lanes and ga_trk_lane_*) | 15,947 | 13,493 | 12,245 |
-| loop engine (ga_trk_loop and its modules) | 14,836 | 13,975 | 13,986 |
-| registers (ga_trk_regs and its modules) | 8,744 | 4,340 | 4,333 |
+| correlator slot control, TIC, snapshot, queue and code generators (ga_trk_corr and its modules outside the lanes) | 12,474 | 7,794 | 7,869 |
+| correlator lanes (ga_trk_corr_lanes and ga_trk_lane_*) | 15,947 | 13,493 | 12,170 |
+| loop engine (ga_trk_loop and its modules) | 14,836 | 13,975 | 14,005 |
+| registers (ga_trk_regs and its modules) | 8,744 | 4,340 | 4,308 |
 | block buffer, reset synchronizer, RAM wrappers | 674 | 674 | 674 |
-| total | 52,675 | 40,276 | 39,075 |
+| total | 52,675 | 40,276 | 39,026 |
 
 The first complete RTL of the bank synthesized to 80,373 cells.
 
-The bank's layout (syn/trk/config.mk, syn/trk/constraint.sdc, syn/trk/macro_rows.tcl) uses the floorplan, power grid and SRAM input placement of the acquisition engine. The block buffer, channel state and control row RAMs form the upper macro row, and the loop state and report RAMs the lower row, which ends at the right core edge. Placement puts the APB pins on the right edge, so the report RAM, whose read data reach prdata in the cycle of the read, sits near them. With the lower row at the left edge, the same RTL laid out with +0.240 ns of slow-corner setup slack on that path, against +1.143 ns now.
+The bank's layout (syn/trk/config.mk, syn/trk/constraint.sdc, syn/trk/macro_rows.tcl) uses the floorplan, power grid and SRAM input placement of the acquisition engine. The block buffer, channel state and control row RAMs form the upper macro row, and the loop state and report RAMs the lower row, which ends at the right core edge. Placement puts the APB pins on the right edge, so the report RAM, whose read data reach prdata in the cycle of the read, sits near them. The SDC (syn/trk/constraint.sdc) and the hold repair are those of the acquisition engine, with the same 0.3 ns of clock uncertainty for setup and hold.
 
 ## Known issues
 
@@ -206,10 +206,10 @@ Each line names an open item and its reason.
 - The agreement, loss and sweep runs are outside CI (about 4, 15 and 1 minutes on 8 cores). CI runs their subsets `top_agree_ci` and `top_loss_ci`, which check bit-exactness but do not judge the figures.
 - The loss run drives one port sample per cycle instead of one in four to halve its simulation time. The port samples, and so both chains' inputs, are the same as at the nominal rate.
 - The RTL check of the noiseless correlation peak against the direct time-domain sum uses a bound carried over from the transform error bound by argument, not by proof, and about 100 times the error seen.
-- The acquisition engine's layout run of release 1.0 stopped once at detailed placement on an error in syn/macro_inputs.tcl, which read a flow variable that is not kept at that step. It was resumed at detailed placement with the corrected script, and the earlier steps do not depend on it, so its figures are those of one `make pnr` of the release RTL. The flow's KLayout DRC and LVS were not run.
-- After the flow's antenna repair loop the router still reports one net with an antenna violation. `make pnr` does not judge antennas, and no repair beyond the flow's own was tried.
-- The acquisition engine's layout holds 37,075 standard cells against 29,355 at synthesis, of which 3,689 are hold repair cells and most of the rest are buffers and tie cells. The limit of 30,000 is judged on the synthesized netlist (`make synth-acq`).
-- The acquisition engine's APB read path from paddr to prdata has the least setup slack after layout (+1.410 ns at the slow corner). Registering prdata would add a wait state that the interface does not allow on most reads.
+- The flow's KLayout DRC and LVS were not run on the acquisition engine's layout.
+- `make pnr` does not judge antennas. After the flow's antenna repair loop the router's antenna check reports no violation in either layout of this release.
+- The acquisition engine's layout holds 40,362 standard cells against 29,355 at synthesis, of which 6,976 are hold repair cells and most of the rest are buffers and tie cells. The limit of 30,000 is judged on the synthesized netlist (`make synth-acq`).
+- The acquisition engine's APB path from paddr to pslverr has the least setup slack after layout (+0.224 ns at the slow corner). It runs through five hold delay cells (3.2 ns), which the hold repair put on paddr and the register decode for the hold paths from paddr into the register flops. Registering prdata and pslverr would add a wait state that the interface does not allow on most reads.
 - The cells that syn/macro_inputs.tcl moves must drive one SRAM pin and nothing else. The enable flops of the capture RAM also drive the read and write enable gates of the wrapper, so they stay where placement puts them, and so does a flop behind a buffer that placement inserted (the capture RAM address). Their nets are the long ones left at the macro.
 - The four-instance cold-start sweep takes about 90 s and runs only in `make test-long`. CI runs the same eight jobs on one instance.
 - A detection at THRESH 255 (ratio 15.94) is reached only with accumulator words written through the backdoor (`make test-top_thresh_edge`), because no C/A signal in the tests gives a first-to-second peak ratio that large.
@@ -224,22 +224,21 @@ Each line names an open item and its reason.
 - The invariants that close the bank proof encode the current pipeline schedule of the transform engine, so a retimed engine makes the proof undecided (a failure) until they are updated.
 - The specification says a job without a usable capture ends at once with NO_CAPTURE but gives no cycle figure. `make test-top_abort_units` sees the result written 4 cycles after the push, and the tests allow up to 1,000 cycles.
 - RES_* reads reach the 4-wait-state limit of the specification when they meet a result write and a job take, which leaves no margin.
-- The tracking bank synthesizes to 39,075 standard cells against the limit of 30,000 (`make synth-trk`): correlator slot control 7,837, lanes 12,245, loop engine 13,986, registers 4,333. Two area reworks were made, and then the lanes' unused second accumulator bank was removed (1,201 cells). The second rework kept each field of a slot's state once, found the one chip change of each word instead of every lane position, moved the coefficient sets into loop state RAM rows and worked the loop engine's queue entries in place. Further steps that were seen but not made: the loop engine's multiplier, CORDIC and divider could share one iterative adder, the correlator's 213-bit queue register could go if the lanes held their integration until it is taken, and the registers unit copies a command that the loop engine could read from the staging registers. Together they are not expected to remove the remaining 9,000 cells.
-- The bank's layout holds 45,850 standard cells against 39,075 at synthesis, 3,891 of them hold repair cells. The flow's KLayout DRC and LVS were not run. The APB read path from the report and loop state RAMs to prdata has the least setup slack (+1.143 ns at the slow corner).
-- `make pnr-acq` was not run again for this release, because the acquisition engine's RTL did not change. Its macro rows moved from syn/macro_place.tcl into syn/macro_rows.tcl. The flow's floorplan step with the old and the new script placed the eight macros at the same coordinates, and the later steps read no changed file.
-- The performance runs of the tracking bank miss three of their five figures with the example sets (`make accept-trk`): pull-in 94% against 95%, steady-state carrier phase error 16.4 deg against 10 deg and code error 0.0511 chip against 0.05 chip, with one LOST while the signal was present, and TRACK dropped once in 5 of 20 dynamics trials. The fixed-point loss and loss-of-signal figures are met.
+- The tracking bank synthesizes to 39,026 standard cells against the limit of 30,000 (`make synth-trk`): correlator slot control 7,869, lanes 12,170, loop engine 14,005, registers 4,308. Two area reworks were made, and then the lanes' unused second accumulator bank was removed (1,201 cells). The second rework kept each field of a slot's state once, found the one chip change of each word instead of every lane position, moved the coefficient sets into loop state RAM rows and worked the loop engine's queue entries in place. Further steps that were seen but not made: the loop engine's multiplier, CORDIC and divider could share one iterative adder, the correlator's 213-bit queue register could go if the lanes held their integration until it is taken, and the registers unit copies a command that the loop engine could read from the staging registers. Together they are not expected to remove the remaining 9,000 cells.
+- The bank's layout holds 49,346 standard cells against 39,026 at synthesis, 7,505 of them hold repair cells. The flow's KLayout DRC and LVS were not run. The APB read path from the loop state RAM to prdata has the least setup slack (+1.123 ns at the slow corner), and the code word path from the front end into the lanes the least hold slack (+0.082 ns at the fast corner).
+- The performance runs of the tracking bank miss two of their five figures with the example sets (`make accept-trk`): the steady-state carrier phase error is 18.85 deg against 10 deg and the code error 0.0633 chip against 0.05 chip, with 3 of 24 trials not in TRACK within 1.5 s, and TRACK is left in 5 of 20 dynamics trials. The pull-in (95 of 100), fixed-point loss and loss-of-signal figures are met.
 - The 1 ms sets were retuned twice within the loop design formulas of doc/trk_design.rst section 7. The first sets had a four-quadrant FLL, which the navigation bit edges kick by about 13 Hz, and a third-order PLL and second-order FLL in PULL_IN, whose rate integrator winds up during pull-in and makes the tracking PLL slip after TRACK is entered. With them 79 of 100 pull-in trials reached TRACK within 500 ms (`make accept-trk-pullin` before its false-lock check) and the steady-state carrier error was 38.1 deg (`make accept-trk-steady`). The first retune made the FLL two-quadrant and varied the PLL and FLL bandwidths, on copies of the harness with the sets overridden. It brought pull-in to about 95% but left the steady-state carrier error near 38 deg, so it was not kept. The sets of section 7 are the second retune. The 20 ms sets were not changed and are not measured.
-- The remaining pull-in misses are false locks about 500 Hz off the truth from handover errors above 210 Hz, where the two-quadrant FLL of 1 ms integrations has its limit of 250 Hz. The steady-state and dynamics misses come mostly from channels that leave TRACK for PULL_IN. At 35 dB-Hz and 1 ms the phase lock ratio of the lock detector is estimated at about 0.78 against COS_THR of 0.6, so noise or a transient after TRACK is entered can fail 50 consecutive tests, and the lock detector settings were not retuned.
+- The 5 pull-in trials that fail are false locks about 500 Hz off the truth from handover errors above 210 Hz, where the two-quadrant FLL of 1 ms integrations has its limit of 250 Hz. The steady-state and dynamics misses come mostly from channels that leave TRACK for PULL_IN. At 35 dB-Hz and 1 ms the phase lock ratio of the lock detector is estimated at about 0.78 against COS_THR of 0.6, so noise or a transient after TRACK is entered can fail 50 consecutive tests, and the lock detector settings were not retuned.
 - The performance runs use the 1 ms sets only, one channel and one signal per trial, noise at the quantizer threshold and a Doppler rate constant from the first sample. The fixed-point loss figure is taken over the trials in which both models reach TRACK within 3 s (19 of 24), because the double-precision model's pull-in differs. The short top-level runs of the scenarios check bit-exactness for 240 ms to 300 ms and do not judge the figures, so the figures carry over to the RTL only as far as those runs.
-- In the error tests a CMD refused with pslverr is counted as a CMD_BUSY refusal from its timing alone, and for channel 47 no command is written between a block handover and the read of its rows with its sample in the block just handed over, because the model always judges it against the later block. The overrun test's comparison is exact only when every entry pending at the overrun is an integration, which is how the test is built. The saturated accumulator case uses a noiseless 95 dB-Hz signal, because constant input cannot reach the limit.
-- After an overrun the correlator clears its queue register, and the loop engine drops an entry it had started but not yet taken. A snapshot withdrawn from the queue this way, which leaves a partial measurement set with SEQ odd, is tested in `make test-trk_gap_ovr_snap`. An entry that the loop engine had started when the overrun came is not tested, because the model's overrun cut is exact only for integrations, and it is the one reachable branch that coverage leaves unreached besides the divider's zero divisor.
+- In the error tests a CMD refused with pslverr is counted as a CMD_BUSY refusal from its timing alone, and for channel 47 no command is written between a block handover and the read of its rows with its sample in the block just handed over, because the model always judges it against the later block. The comparison of trk_err_overrun is exact only when every entry pending at the overrun is an integration, which is how that test is built, and trk_gap_ovr_write gives the model the entries that the bank took instead. The saturated accumulator case uses a noiseless 95 dB-Hz signal, because constant input cannot reach the limit.
+- trk_gap_ovr_write reaches an entry withdrawn by an overrun at 33 planned points, but only for the entries of one block pattern and one seed. The drop of a START_DONE, STOP_DONE or LATE of a stopped channel is checked by ga_trk_loop_seq_sva in simulation, where only trk_gap_lost_cmd reaches it (5 hits), and is not proved.
 - trk_multi eases the phase lock test (COS_THR 100 and a pull-in LOCK_N of 5) so that all 48 channels reach TRACK in its run time, and its second channels on the same signals use 1 ms integrations only. With the example sets several channels took up to 600 ms or did not reach TRACK, in line with the steady-state miss above.
 - trk_traffic checks each register write under traffic against every placement that interface datasheet 3.4 allows, and trk_gap_win_cmd issues commands inside IF_WORD windows and a START within 200 cycles of an IF_WORD or SPACING write, which the model replays with either value. The bank took the value in write order every time, so the other outcome that the datasheet allows was never exercised. Commands inside RPT_EN and TIC_HI windows are not issued, a TIC arm and a COEF write to an unused set are applied where the model puts them, and the update-rule check is paused inside a window.
 - The correlator's snapshot is exact for code words below 2^30 and the lanes need the upper half of the code word at or below 4,369. The code word range of the interface datasheet keeps both. The correlator's checker reads internal signals of the lanes, so a rework of the lanes must update its bind.
 - LOAD.BLOCK with every epoch and the TIC in one block exceeds the design estimate of 7,664 cycles (doc/trk_design.rst section 8), which leaves out the snapshot accesses: 7,645 in `make test-trk_gap_tic_lanes` and up to 7,765 on eleven further seeds of the same test run outside the suite. Every figure is under the 8,192 of one block.
 - The tracking bank proofs leave parts to simulation. The buffer and RAM port proof models the whole bank with free ports but applies reset in the first cycle only, and its covers run on fixed APB and sample traces at 4 channels and one word per block, because a free search did not reach them. The report proof replaces the correlator by free inputs, so the order in which the correlator makes its entries rests on ga_trk_corr_sva in simulation, and it cuts the RAM read data, so the report words read over RPT_LO and RPT_HI rest on ga_trk_regs_sva. The update rule is proved for integrations, and for START_DONE, STOP_DONE, LATE and commands it is checked in simulation only. Both flow proofs run at 4 channels, their covers in a narrowed environment, and DROP_COUNT saturation is never covered. The invariants of all three name internal registers, so an RTL change in those units leaves a proof failing until they are updated.
 - For the buffer and control RAMs, whose ports are shared through an arbiter, the proof shows that one request is served in a cycle. Both units do request in one cycle there, as the covers show. The other three RAMs never see two requests in one cycle.
-- Several cover points of the bank are thin: c_reset_running has 1 hit, c_cmd_state 2, and c_tic_arm_at_copy and c_tic_skipped rest on timing sweeps of trk_cov_tic alone, so a retimed RTL can lose them (the target then fails). The checker cover c_saturate of the lane accumulators (the early in-phase sum at its limit) is never hit, because it needs the early replica held on the code edge, and it is listed but not judged. Three coverage exclusions rest on reasoning, not proof: the LATE entry of a stopped channel and the two LOAD counters held at their maximum.
+- Several cover points of the bank are thin: c_reset_running has 1 hit, c_cmd_state 2, and c_tic_arm_at_copy and c_tic_skipped rest on timing sweeps of trk_cov_tic alone, so a retimed RTL can lose them (the target then fails). The checker cover c_saturate of the lane accumulators (the early in-phase sum at its limit) is never hit, because it needs the early replica held on the code edge, and it is listed but not judged. Two coverage exclusions rest on reasoning, not proof: the two LOAD counters held at their maximum. The divider's zero divisor is the one branch left unreached.
 - The gate-level test of the bank keeps its channel in PULL_IN over 13 ms at one sample per cycle. TRACK, LOST, commands other than START, windows, writes under traffic, overrun and a full FIFO are not run on the netlist. `make synth-trk` fails on its cell limit after it has written the netlist, and `make gl-trk` then simulates that netlist all the same.
 - The tracking model prints a warning when a sample and a CMD write land in the same cycle, because the testbench passes the count of the last sample before that cycle (interface datasheet 5.5) while the model has already taken that cycle's sample. The results are unaffected.
-- `.ci/run` on a clean clone with an empty HOME took 46 minutes on 8 cores while a layout ran beside it, and its tracking mutant run failed to build, because the mutant copies lacked the register header that the model now reads. With that fixed, `make mutants-trk` took 13 minutes with the end of a layout beside it (28 of 30 killed, 2 proved). The acquisition engine's mutant rows took 9 minutes of that run (26 of 30 killed, 2 proved, 2 waived), and to bring `make ci` nearer half an hour they now run outside CI (`make mutants-acq`), because the engine's RTL has not changed since release 1.0. The time of `make ci` on idle cores was not measured.
+- `.ci/run` on a clean clone with an empty HOME passed in 54 minutes on 8 cores, with two layouts running beside it: lint, elab, all 75 registered tests, coverage and formal of both blocks, and the tracking bank's mutants (28 of 30 killed, 2 proved). That is over the half hour that CI aims at. The acquisition engine's mutant rows run outside CI (`make mutants-acq`), because the engine's RTL has not changed since release 1.0, and they were not run for this release. The time of `make ci` on idle cores was not measured.
