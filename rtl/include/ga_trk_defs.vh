@@ -115,6 +115,8 @@ localparam integer GA_TRK_QD_IP       = 48;
 localparam integer GA_TRK_QD_QP       = 72;
 localparam integer GA_TRK_QD_IL       = 96;
 localparam integer GA_TRK_QD_QL       = 120;
+// START_DONE, STOP_DONE and LATE payload: the command's OP
+localparam integer GA_TRK_QD_OP       = 0;
 // SNAP payload
 localparam integer GA_TRK_QD_FRAC     = 0;
 localparam integer GA_TRK_QD_PHASE    = 32;

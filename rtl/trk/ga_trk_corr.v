@@ -149,6 +149,7 @@ module ga_trk_corr #(
   wire                 q_set_load;
   wire                 cmd_push;
   wire [          2:0] cmd_type;
+  wire [          1:0] cmd_op;
   wire                 snap_push;
 
   // ---------------------------------------------------------------------------
@@ -254,6 +255,7 @@ module ga_trk_corr #(
       .slot_q_free     (q_free),
       .slot_cmd_push   (cmd_push),
       .slot_cmd_type   (cmd_type),
+      .slot_cmd_op     (cmd_op),
       .slot_snap_push  (snap_push)
   );
 
@@ -421,6 +423,7 @@ module ga_trk_corr #(
       .q_int_data  (lane_int_data),
       .q_cmd_push  (cmd_push),
       .q_cmd_type  (cmd_type),
+      .q_cmd_op    (cmd_op),
       .q_snap_push (snap_push),
       .q_snap_epoch(snap_epoch),
       .q_snap_data ({snap_chip, code_word, carr_word, front_carr, front_frac}),

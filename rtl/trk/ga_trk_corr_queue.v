@@ -15,6 +15,7 @@ module ga_trk_corr_queue (
     // command result and snapshot
     input  wire         q_cmd_push,
     input  wire [  2:0] q_cmd_type,
+    input  wire [  1:0] q_cmd_op,
     input  wire         q_snap_push,
     input  wire [ 31:0] q_snap_epoch,
     input  wire [169:0] q_snap_data,
@@ -43,8 +44,9 @@ module ga_trk_corr_queue (
   // ---------------------------------------------------------------------------
   // Entry register
   // ---------------------------------------------------------------------------
-  // Only INT and SNAP entries carry an epoch and data, and an INT fills the
-  // low 144 bits, so every other field keeps its value.
+  // Only INT and SNAP entries carry an epoch and data, an INT fills the low
+  // 144 bits and a command entry the OP bits, so every other field keeps its
+  // value.
   reg  [GA_TRK_QTYPE_W-1:0] out_type;
   reg  [ GA_TRK_CHAN_W-1:0] out_chan;
   reg                       out_cfg;
@@ -74,10 +76,11 @@ module ga_trk_corr_queue (
         out_epoch           <= q_int_epoch;
         out_data[INT_W-1:0] <= q_int_data;
       end else if (q_cmd_push) begin
-        out_valid <= 1'b1;
-        out_type  <= q_cmd_type;
-        out_chan  <= q_chan;
-        out_cfg   <= 1'b0;
+        out_valid                           <= 1'b1;
+        out_type                            <= q_cmd_type;
+        out_chan                            <= q_chan;
+        out_cfg                             <= 1'b0;
+        out_data[GA_TRK_QD_OP+:GA_TRK_OP_W] <= q_cmd_op;
       end else if (q_snap_push) begin
         out_valid <= 1'b1;
         out_type  <= GA_TRK_Q_SNAP;

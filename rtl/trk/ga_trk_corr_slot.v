@@ -77,6 +77,7 @@ module ga_trk_corr_slot #(
     input  wire                slot_q_free,
     output wire                slot_cmd_push,
     output wire [         2:0] slot_cmd_type,
+    output wire [         1:0] slot_cmd_op,
     output wire                slot_snap_push
 );
 
@@ -553,6 +554,7 @@ module ga_trk_corr_slot #(
   assign slot_cmd_push = cmd_push;
   assign slot_cmd_type  = (act == ACT_START) ? GA_TRK_Q_START_DONE :
       ((act == ACT_STOP) ? GA_TRK_Q_STOP_DONE : GA_TRK_Q_LATE);
+  assign slot_cmd_op = ctl_op;
   assign slot_snap_push = snap_push;
 
 endmodule

@@ -351,14 +351,17 @@ module ga_trk_loop_seq #(
       (flip ? (sel_track ? GA_TRK_ST_PULL_IN : GA_TRK_ST_TRACK) : sel_state);
 
   // An idle engine drops, without regard to corr_q_valid, an INT of a
-  // channel that is no longer running, a START_DONE, STOP_DONE or LATE of a
-  // channel that is no longer live, and an unknown entry. A channel made
-  // LOST by an INT can still have a command entry behind it in the queue.
-  wire head_chan_entry = (head_type <= GA_TRK_Q_LATE);
+  // channel that is no longer running and an unknown entry. A START_DONE,
+  // STOP_DONE or LATE is dropped unless the channel is still in the state
+  // that its command left it in, WAIT for a START and PULL_IN or TRACK for a
+  // STOP or CONFIG. A channel made LOST by an INT can still have such an
+  // entry behind it, and a START taken in between must not meet it.
+  wire head_start_entry = (head_type == GA_TRK_Q_START_DONE) ||
+      ((head_type == GA_TRK_Q_LATE) && (corr_q_data[GA_TRK_QD_OP+:GA_TRK_OP_W] == GA_TRK_OP_START));
+  wire head_run_entry = (head_type <= GA_TRK_Q_LATE) && !head_start_entry;
   wire idle_drop = eng_idle && !ovr_req_q && !cmd_start && seq_go &&
-      (((head_type == GA_TRK_Q_INT) && !running(
-      sel_state
-  )) || (head_chan_entry && stopped(
+      ((head_start_entry && (sel_state != GA_TRK_ST_WAIT)) ||
+       (head_run_entry && !running(
       sel_state
   )) || (head_type > GA_TRK_Q_SET_DONE));
 
