@@ -146,11 +146,11 @@ build-trk_%: $(TRK_TB_BIN)
 
 # Cases the other tests leave open
 TESTS       += trk_gap_ovr_snap trk_gap_tic_lanes trk_gap_win_cmd trk_gap_tic_limits trk_gap_drop \
-               trk_gap_coef_wait trk_gap_lost_cmd trk_gap_ovr_write
+               trk_gap_coef_wait trk_gap_lost_cmd trk_gap_stale_cmd trk_gap_ovr_write
 
 .PHONY: test-trk_gap_ovr_snap test-trk_gap_tic_lanes test-trk_gap_win_cmd \
         test-trk_gap_tic_limits test-trk_gap_drop test-trk_gap_coef_wait test-trk_gap_lost_cmd \
-        test-trk_gap_ovr_write
+        test-trk_gap_stale_cmd test-trk_gap_ovr_write
 
 test-trk_gap_ovr_snap: $(TRK_TB_BIN)
 	$(call trk_tb_run,trk_gap_ovr_snap,8801,81)
@@ -172,6 +172,9 @@ test-trk_gap_coef_wait: $(TRK_TB_BIN)
 
 test-trk_gap_lost_cmd: $(TRK_TB_BIN)
 	$(call trk_tb_run,trk_gap_lost_cmd,8808,88)
+
+test-trk_gap_stale_cmd: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_gap_stale_cmd,8809,89)
 
 test-trk_gap_ovr_write: $(TRK_TB_BIN)
 	$(call trk_tb_run,trk_gap_ovr_write,8807,87)

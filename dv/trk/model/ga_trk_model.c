@@ -721,11 +721,14 @@ static void loop_int_real(trk_model *m, trk_chan *ch, const coef_set *cs, const 
 /* queue entry types */
 enum { ENT_INT = 0, ENT_START_DONE, ENT_STOP_DONE, ENT_LATE, ENT_SNAP, ENT_SET_DONE };
 
-static int hold_entry(trk_model *m, int type, int chan, int config, int32_t epoch,
+static int hold_entry(trk_model *m, int type, int chan, int config, int op, int32_t epoch,
                       const int32_t *sums, const double *sums_real, const void *snap);
 
 /* An INT of a channel that is no longer running (made LOST by an earlier
-   entry of the same block) is dropped, as is a STOP_DONE of such a channel. */
+   entry of the same block) is dropped. A START_DONE, STOP_DONE or LATE acts
+   only on the state its command left: WAIT for a START, PULL_IN or TRACK
+   for a STOP or CONFIG. A START taken after an INT made the channel LOST
+   must not be undone by the old STOP's entry still behind that INT. */
 static void loop_int(trk_model *m, int chan, int config, int32_t epoch, const int32_t *sums,
                      const double *sums_real)
 {
@@ -733,7 +736,7 @@ static void loop_int(trk_model *m, int chan, int config, int32_t epoch, const in
   coef_set  cs;
   int       phase_ok, power_fail, change, ip, qp;
 
-  if (hold_entry(m, ENT_INT, chan, config, epoch, sums, sums_real, NULL))
+  if (hold_entry(m, ENT_INT, chan, config, TRK_OP_NONE, epoch, sums, sums_real, NULL))
     return;
   timed_update(m);
   if (!is_running(ch->state))
@@ -768,8 +771,8 @@ static void loop_done(trk_model *m, int chan, int type)
 {
   trk_chan *ch = &m->ch[chan];
 
-  if (hold_entry(m, type == TRK_OP_START ? ENT_START_DONE : ENT_STOP_DONE, chan, 0, 0, NULL, NULL,
-                 NULL))
+  if (hold_entry(m, type == TRK_OP_START ? ENT_START_DONE : ENT_STOP_DONE, chan, 0, type, 0, NULL,
+                 NULL, NULL))
     return;
   if (type == TRK_OP_START) {
     if (ch->state != TRK_ST_WAIT)
@@ -785,17 +788,17 @@ static void loop_done(trk_model *m, int chan, int type)
   state_report(m, chan);
 }
 
-static void loop_late(trk_model *m, int chan)
+static void loop_late(trk_model *m, int chan, int op)
 {
   trk_chan *ch = &m->ch[chan];
 
-  if (hold_entry(m, ENT_LATE, chan, 0, 0, NULL, NULL, NULL)) {
+  if (hold_entry(m, ENT_LATE, chan, 0, op, 0, NULL, NULL, NULL)) {
     ch->started = 0;
     return;
   }
-  if (!is_live(ch->state))
+  if (op == TRK_OP_START ? ch->state != TRK_ST_WAIT : !is_running(ch->state))
     return;
-  ch->state   = ch->state == TRK_ST_WAIT ? TRK_ST_IDLE : TRK_ST_LOST;
+  ch->state   = op == TRK_OP_START ? TRK_ST_IDLE : TRK_ST_LOST;
   ch->reason  = TRK_RS_LATE;
   ch->started = 0;
   clear_command(ch);
@@ -816,7 +819,7 @@ static void loop_snap(trk_model *m, int chan, const snap_rec *s)
 {
   uint32_t *w = m->window[chan];
 
-  if (hold_entry(m, ENT_SNAP, chan, 0, 0, NULL, NULL, s))
+  if (hold_entry(m, ENT_SNAP, chan, 0, TRK_OP_NONE, 0, NULL, NULL, s))
     return;
   /* A set cut short by an overrun leaves SEQ odd, and the next set still
      has to step it to an odd value. */
@@ -841,7 +844,7 @@ static void loop_set_done(trk_model *m)
   set_rec rec;
   int     c, i;
 
-  if (hold_entry(m, ENT_SET_DONE, -1, 0, 0, NULL, NULL, NULL))
+  if (hold_entry(m, ENT_SET_DONE, -1, 0, TRK_OP_NONE, 0, NULL, NULL, NULL))
     return;
   if (m->set_open) {
     m->seq      = m->seq + 1;
@@ -1192,7 +1195,7 @@ static void slot(trk_model *m, int chan, uint64_t B, int dither, int tic_blk)
 
   if (cc.op != TRK_OP_NONE && !(cc.op == TRK_OP_CONFIG && ch->started && ch->armed)) {
     if (cc.sample < B) {
-      loop_late(m, chan);
+      loop_late(m, chan, cc.op);
       return;
     }
     if (cc.sample < B + TRK_BLOCK) {
@@ -1271,14 +1274,14 @@ static void overrun(trk_model *m)
    that block are therefore held here, and the testbench gives the number the
    RTL processed once it has seen the overrun. */
 typedef struct {
-  int      type, chan, config;
+  int      type, chan, config, op;
   int32_t  epoch;
   int32_t  sums[6];
   double   sums_real[6];
   snap_rec snap;
 } held_rec;
 
-static int hold_entry(trk_model *m, int type, int chan, int config, int32_t epoch,
+static int hold_entry(trk_model *m, int type, int chan, int config, int op, int32_t epoch,
                       const int32_t *sums, const double *sums_real, const void *snap)
 {
   held_rec e;
@@ -1289,6 +1292,7 @@ static int hold_entry(trk_model *m, int type, int chan, int config, int32_t epoc
   e.type   = type;
   e.chan   = chan;
   e.config = config;
+  e.op     = op;
   e.epoch  = epoch;
   if (sums)
     memcpy(e.sums, sums, sizeof(e.sums));
@@ -1313,7 +1317,7 @@ static void held_apply(trk_model *m, const held_rec *e)
     loop_done(m, e->chan, TRK_OP_STOP);
     break;
   case ENT_LATE:
-    loop_late(m, e->chan);
+    loop_late(m, e->chan, e->op);
     break;
   case ENT_SNAP:
     loop_snap(m, e->chan, &e->snap);
@@ -1342,6 +1346,24 @@ int trk_mdl_hold_cut(trk_model *m, int done)
     n++;
   }
   return n;
+}
+
+/* The first n held entries are processed and the rest stay held. Returns
+   the number processed, or -1 if none are held. */
+int trk_mdl_hold_take(trk_model *m, int n)
+{
+  held_rec e;
+  int      done = 0;
+
+  if (!m->holding)
+    return -1;
+  while (done < n && fifo_pop(&m->held, &e)) {
+    m->holding = 0;
+    held_apply(m, &e);
+    m->holding = 1;
+    done++;
+  }
+  return done;
 }
 
 /* Length of the prefix of the held entries that holds exactly ints INT

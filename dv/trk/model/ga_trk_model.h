@@ -80,6 +80,11 @@ void       trk_mdl_overrun(trk_model *m);
 void       trk_mdl_overrun_hold(trk_model *m);
 int        trk_mdl_overrun_cut(trk_model *m, int done);
 int        trk_mdl_hold_cut(trk_model *m, int done);
+/* Held entries taken one part at a time, so that a command can be placed
+   between two of them: the first n are processed and the rest stay held.
+   A call of trk_mdl_overrun_hold while entries are held holds the next
+   block's entries behind them. */
+int        trk_mdl_hold_take(trk_model *m, int n);
 int        trk_mdl_overrun_prefix(trk_model *m, int ints, uint64_t snaps, int *next_type);
 int        trk_mdl_held_entry(trk_model *m, int i, int *type, int *chan);
 int        trk_mdl_report_pop(trk_model *m, uint64_t *report);

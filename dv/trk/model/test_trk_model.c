@@ -584,6 +584,112 @@ static void test_commands(void)
 }
 
 /* =============================================================================
+ * Command entries that meet a channel their command no longer owns
+ * ============================================================================= */
+/* Set 3 keeps the START words, and its power test fails on every
+   integration, so the third one makes the channel LOST (WEAK). The INT of
+   that integration is held, a STOP or CONFIG too late for the next block
+   is taken before it, and the next block's LATE is held behind it. The INT
+   is then taken, a START is taken, and the LATE must find the channel in
+   WAIT and be dropped. */
+static void stale_late_round(trk_model *m, uint64_t *count, uint64_t block0, int op)
+{
+  const int chan = 24;
+  uint32_t  p    = param_word(trk_g2_for_prn(7), 0, 0, 3, 3);
+  uint64_t  s0, third, b, r;
+  int       type, ch, states = 0;
+
+  while (trk_mdl_report_pop(m, &r))
+    ;
+  s0    = *count + 6000;
+  third = s0 + 3 * 16368;
+  if ((third - block0) % 2048 < 200 || (third - block0) % 2048 > 1800)
+    s0 += 1024, third += 1024;
+  b = block0 + (third - block0) / 2048 * 2048;
+  CHECK(start_cmd(m, chan, s0, if_word(), 0x10000000u, 0, p) == 0, "START refused");
+  feed(m, count, (long)(b - *count));
+  CHECK(trk_mdl_status(m, chan) == TRK_ST_PULL_IN, "op %d: status %x before the third INT", op,
+        trk_mdl_status(m, chan));
+
+  /* third INT held, the late command taken before it */
+  trk_mdl_overrun_hold(m);
+  feed(m, count, 2048);
+  CHECK(trk_mdl_held_entry(m, 0, &type, &ch) && type == 0 && ch == chan &&
+            !trk_mdl_held_entry(m, 1, &type, &ch),
+        "op %d: held entries are not the INT alone", op);
+  CHECK(other_cmd(m, op, chan, b + 100, param_word(0, 0, 0, 3, 3)) == 0, "late command refused");
+  CHECK(trk_mdl_status(m, chan) == (TRK_ST_PULL_IN | 1u << 8), "op %d: status %x with the command",
+        op, trk_mdl_status(m, chan));
+
+  /* next block: the LATE of that command queued behind the INT */
+  trk_mdl_overrun_hold(m);
+  feed(m, count, 2048);
+  CHECK(trk_mdl_held_entry(m, 1, &type, &ch) && type == 3 && ch == chan,
+        "op %d: no LATE held behind the INT", op);
+
+  /* INT, START, then the LATE */
+  while (trk_mdl_report_pop(m, &r))
+    ;
+  CHECK(trk_mdl_hold_take(m, 1) == 1, "op %d: INT not taken", op);
+  CHECK(trk_mdl_status(m, chan) == (TRK_ST_LOST | TRK_RS_WEAK << 4),
+        "op %d: status %x after the INT", op, trk_mdl_status(m, chan));
+  CHECK(trk_mdl_report_pop(m, &r) && ((r >> 52) & 1u) && ((r >> 51) & 1u) &&
+            report_state(r) == TRK_ST_LOST && (r >> 58) == (uint64_t)chan,
+        "op %d: no LOST prompt report", op);
+  wr(m, 0x028, 0xf);
+  CHECK(start_cmd(m, chan, *count + 6000, if_word(), 0x10000000u, 0, p) == 0,
+        "second START refused");
+  CHECK(trk_mdl_status(m, chan) == (TRK_ST_WAIT | 1u << 8), "op %d: status %x after the START", op,
+        trk_mdl_status(m, chan));
+  CHECK(trk_mdl_hold_cut(m, 64) == 1, "op %d: the LATE was not left held", op);
+  CHECK(trk_mdl_status(m, chan) == (TRK_ST_WAIT | 1u << 8) && (trk_mdl_cmd_err(m) & 0xfu) == 0,
+        "op %d: LATE acted on WAIT: status %x, CMD_ERR %x", op, trk_mdl_status(m, chan),
+        trk_mdl_cmd_err(m));
+  CHECK(!trk_mdl_report_pop(m, &r), "op %d: report %016llx from the dropped LATE", op,
+        (unsigned long long)r);
+
+  /* the START acts at its sample */
+  feed(m, count, 6000 + 2 * 2048);
+  while (trk_mdl_report_pop(m, &r))
+    if (!((r >> 52) & 1u)) {
+      states++;
+      CHECK(report_state(r) == TRK_ST_PULL_IN, "op %d: state report %016llx", op,
+            (unsigned long long)r);
+    }
+  CHECK(states == 1 && trk_mdl_status(m, chan) == TRK_ST_PULL_IN,
+        "op %d: %d state reports, status %x after the START's sample", op, states,
+        trk_mdl_status(m, chan));
+
+  /* a LATE of the same kind still acts on a running channel */
+  CHECK(other_cmd(m, op, chan, *count - 2048 - 10, param_word(0, 0, 0, 3, 3)) == 0,
+        "late command refused");
+  feed(m, count, 2048);
+  CHECK(trk_mdl_status(m, chan) == (TRK_ST_LOST | TRK_RS_LATE << 4) &&
+            (trk_mdl_cmd_err(m) & 0x3f0fu) == (8u | (uint32_t)chan << 8),
+        "op %d: late command of a running channel: status %x, CMD_ERR %x", op,
+        trk_mdl_status(m, chan), trk_mdl_cmd_err(m));
+  other_cmd(m, TRK_OP_STOP, chan, *count, 0);
+  wr(m, 0x028, 0xf);
+}
+
+static void test_stale_late(void)
+{
+  trk_model  *m = trk_mdl_new(1);
+  coef_values weak = frozen;
+  uint64_t    count = 5000, block0 = count;
+
+  weak.lost_n  = 3;
+  weak.pwr_thr = 65535;
+  coef_write(m, 3, &weak);
+  wr(m, 0x00C, if_word());
+  wr(m, 0x004, 1);
+  stale_late_round(m, &count, block0, TRK_OP_STOP);
+  stale_late_round(m, &count, block0, TRK_OP_CONFIG);
+  trk_mdl_free(m);
+  printf("stale LATE: a LATE of a STOP or CONFIG behind the INT that made the channel LOST\n");
+}
+
+/* =============================================================================
  * CONFIG at its sample, snapshot at the start sample, STOP
  * ============================================================================= */
 typedef struct {
@@ -1204,6 +1310,7 @@ int main(int argc, char **argv)
   test_code_nco();
   test_nco_bank();
   test_commands();
+  test_stale_late();
   test_config();
   test_loop_engine();
   test_siggen();

@@ -153,6 +153,7 @@ class trk_tests_gap extends trk_tests_mut;
       "trk_gap_coef_wait":  test_gap_coef_wait();
       "trk_gap_lost_cmd":   test_gap_lost_cmd();
       "trk_gap_ovr_write":  test_gap_ovr_write();
+      "trk_gap_stale_cmd":  test_gap_stale_cmd();
       default:              super.run(name);
     endcase
   endtask
@@ -1707,6 +1708,436 @@ class trk_tests_gap extends trk_tests_mut;
           "c_trk_ovr_last_row: no overrun met a command entry after its last row write");
     check(wr_started[GA_TRK_Q_INT] >= 3 && wr_writing[GA_TRK_Q_INT] > 0,
           "c_trk_ovr_int: no overrun met an INT before its take and in its row writes");
+  endtask
+
+
+  // ---------------------------------------------------------------------------
+  // trk_gap_stale_cmd: a START taken between the INT that makes its channel
+  // LOST and the STOP_DONE or LATE of the command that the LOST dropped
+  // ---------------------------------------------------------------------------
+  // Channel 24 runs on set 3 of trk_gap_lost_cmd, so its third integration
+  // makes it LOST (WEAK) with a STOP or CONFIG outstanding. The entry of
+  // that command is still behind the INT when a staged START is written,
+  // and the write is swept over a range of cycles. A START taken before the
+  // INT is refused (OUTSTANDING). One taken after the INT finds the channel
+  // LOST and puts it in WAIT, and the old command's entry must then be
+  // dropped, so the START acts at its sample (design 4.7).
+  //
+  // Case 1: the STOP three samples after the third epoch, in its block,
+  // with the epoch near word 81 as in the reported failure. The INT is
+  // taken about 134 cycles after the handover H and the STOP_DONE about 68
+  // cycles after it.
+  // Case 2: the third epoch in the first 20 words and the STOP in the last
+  // 10, so the STOP_DONE is queued at the end of the slot, about 110
+  // cycles after the INT is taken.
+  // Case 3: a STOP or CONFIG too late for the next block, taken before the
+  // INT as in trk_gap_lost_cmd, so the next block queues a LATE behind it.
+  // From the read R of the channel's rows for block b, the INT is taken at
+  // about R + 145, the rows are read for block b + 1 at about R + 215 and
+  // the LATE starts a few cycles later. A START written before that read
+  // holds it up, so no LATE is queued, and the window of a START between
+  // the INT and the LATE is only a few cycles wide.
+  //
+  // Samples come at one per cycle, except while the fillers of case 3 run.
+  // The model holds the INT's block. The engine takes a command before its
+  // next entry, so the model is given the block just before the write if
+  // the channel's INT has been taken or is offered by then, and just after
+  // it otherwise. The order the DUT took is checked against that choice.
+  // verilog_format: off
+  localparam integer STALE_CHAN    = 24;
+  localparam integer STALE_D_MAX   = 400;
+  localparam integer OUT_REFUSED   = 0;  // taken before the INT, OUTSTANDING
+  localparam integer OUT_NONE      = 1;  // taken before block b + 1 read the rows, no LATE
+  localparam integer OUT_BETWEEN   = 2;  // taken between the INT and the command's entry
+  localparam integer OUT_AFTER     = 3;  // taken after the command's entry
+  localparam int     STALE_D1[12]  = '{95, 115, 128, 136, 142, 150, 165, 180, 190, 205, 230, 300};
+  localparam int     STALE_D2[12]  = '{20, 45, 60, 70, 80, 100, 120, 140, 160, 170, 190, 240};
+  localparam int     STALE_D3[9]   = '{110, 200, 212, 215, 218, 221, 224, 228, 240};
+  // verilog_format: on
+
+  int stale_out[4][4];
+  int stale_held = -1;
+
+  function string outcome_name(int outcome);
+    case (outcome)
+      OUT_REFUSED: return "refused";
+      OUT_NONE:    return "no entry";
+      OUT_BETWEEN: return "between";
+      default:     return "after";
+    endcase
+  endfunction
+
+  // Take cycle of the first entry of kind of chan in block, or -1
+  function longint take_of(int chan, int kind, int block);
+    foreach (q_takes[i])
+      if (q_takes[i].chan == chan && q_takes[i].kind == kind && q_takes[i].block == block)
+        return q_takes[i].at;
+    return -1;
+  endfunction
+
+  // The engine has taken the channel's INT or is offered it now
+  function bit int_started(int chan, int block);
+    return take_of(chan, GA_TRK_Q_INT, block) >= 0 ||
+        (u_dut.corr_q_valid && int'(u_dut.corr_q_type) == GA_TRK_Q_INT &&
+         int'(u_dut.corr_q_chan) == chan);
+  endfunction
+
+  task stale_cut(string tag, int chan, int expected);
+    if (stale_held >= 0) return;
+    stale_held = trk_model_hold_cut(model, 64);
+    check_eq({tag, " entries held in the model"}, stale_held, expected);
+    check_eq({tag, " model CHAN_STATUS after the held block"}, trk_model_status(model, chan),
+             status_word(GA_TRK_ST_LOST, GA_TRK_RS_WEAK, 1'b0));
+    model_lost_report(tag, chan);
+  endtask
+
+  // CMD write of the staged START with its access phase in cycle at
+  task stale_write(string tag, longint at, int chan, int block, int held, output bit after_int);
+    apb_close();
+    if (cycle >= at - 1) fail_now($sformatf("%s: cycle %0d of the write has passed", tag, at));
+    while (cycle < at - 1) drive_edge();
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = GA_TRK_R_CMD;
+    pwdata = {18'd0, 6'(chan), 6'd0, 2'(GA_TRK_OP_START)};
+    drive_edge();
+    after_int = int_started(chan, block);
+    if (after_int) stale_cut(tag, chan, held);
+    penable = 1'b1;
+    @(negedge clk);
+    check(pready && !pslverr && cycle == at, $sformatf(
+          "%s: CMD write ended in cycle %0d with pready %0d pslverr %0d", tag, cycle, pready,
+          pslverr));
+    apb_open = 1'b1;
+    apb_close();
+    cmd_count++;
+    if (!after_int) stale_cut(tag, chan, held);
+  endtask
+
+  task wait_take(string tag, int chan, longint after);
+    int waited = 0;
+    apb_close();
+    while (!(cmd_take_at >= after && cmd_take_chan == chan) && waited < POLL_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    #(DRIVE_DELAY);
+    if (cmd_take_at < after) fail_now({tag, ": the command was never taken"});
+  endtask
+
+  // Checks of a placement once the command's entry has been taken: a START
+  // refused with OUTSTANDING leaves the channel LOST, one taken acts at its
+  // sample with one state report (PULL_IN) and no error
+  task stale_finish(string tag, int chan, int outcome, int states, cmd_t st);
+    logic [31:0] value;
+    longint      sb = block_start_of(st.sample);
+    cmd_t        stop;
+
+    reg_read(GA_TRK_R_CMD_ERR, value);
+    check_eq({tag, " CMD_ERR against the model"}, value, trk_model_cmd_err(model));
+    if (outcome == OUT_REFUSED) begin
+      check_eq({tag, " CMD_ERR"}, value, {18'd0, 6'(chan), 4'd0, 4'b0010});
+      chan_expect({tag, " START refused"}, chan, status_word(GA_TRK_ST_LOST, GA_TRK_RS_WEAK,
+                                                             1'b0));
+      checkpoint(tag);
+      check_eq({tag, " state reports"}, rpt_state_count[chan], states);
+      reg_write(GA_TRK_R_CMD_ERR, 32'h0F);
+      cmd_issue(cmd_plain(GA_TRK_OP_STOP, chan, lead_count()));
+      chan_expect({tag, " STOP of the LOST channel"}, chan, 32'd0);
+      return;
+    end
+
+    check_eq({tag, " CMD_ERR error bits"}, value[3:0], 0);
+    chan_expect({tag, " START after the entries"}, chan, status_word(GA_TRK_ST_WAIT,
+                                                                     GA_TRK_RS_NONE, 1'b1));
+    rpt_drain();
+    check_eq({tag, " state reports before the START's sample"}, rpt_state_count[chan], states);
+    wait_count(sb);
+    chan_expect({tag, " START before its block"}, chan, status_word(GA_TRK_ST_WAIT,
+                                                                    GA_TRK_RS_NONE, 1'b1));
+    wait_count(sb + GA_TRK_BLOCK_SMP + 1);
+    wait_cycles(600);
+    chan_expect({tag, " START at its sample"}, chan, status_word(GA_TRK_ST_PULL_IN,
+                                                                 GA_TRK_RS_NONE, 1'b0));
+    checkpoint(tag);
+    reg_read(GA_TRK_R_CMD_ERR, value);
+    check_eq({tag, " CMD_ERR error bits after the START acted"}, value[3:0], 0);
+    check_eq({tag, " state reports"}, rpt_state_count[chan], states + 1);
+    check_eq({tag, " state report STATE"}, rpt_last_state[chan][55:53], GA_TRK_ST_PULL_IN);
+
+    // back to IDLE for the next placement
+    stop = cmd_plain(GA_TRK_OP_STOP, chan, lead_count());
+    cmd_issue(stop);
+    wait_count(block_start_of(stop.sample) + GA_TRK_BLOCK_SMP + 1);
+    wait_cycles(600);
+    chan_expect({tag, " back to IDLE"}, chan, 32'd0);
+  endtask
+
+  // Cases 1 and 2
+  task stale_stop_round(int which, int d);
+    string           tag = $sformatf("case %0d, CMD at H + %0d", which + 1, d);
+    int              chan = STALE_CHAN;
+    real             dopp = random_doppler(3000.0);
+    int              off = which == 0 ? rng.range(1280, 1320) : rng.range(40, 300);
+    longint          b3;
+    longint          target;
+    longint          s0;
+    longint          tic;
+    longint          t3;
+    longint          s;
+    longint          hand;
+    longint          take;
+    longint          t_int;
+    longint          t_stop;
+    int              sig;
+    int              states;
+    int              ho_prev;
+    int              ho_n;
+    int              outcome;
+    bit              after_int;
+    int unsigned     w          [4];
+    cmd_t            st;
+    q_take_t         got        [$];
+
+    // the third epoch at offset off of block b3, found from a TIC snapshot
+    b3 = block_ahead() + 24 * GA_TRK_BLOCK_SMP;
+    target = b3 + off - LOST_N_TEST * SMP_PER_MS;
+    sig = add_signal(rng.range(1, 32), 45.0, dopp, code_phase_for(dopp, target));
+    start_on_signal(chan, sig, target - 8, random_doppler(30.0), rng.uniform(-0.1, 0.1), 0, 0, 3,
+                    3, s0);
+    tic = s0 + 2 * SMP_PER_MS + 2 * GA_TRK_BLOCK_SMP + rng.range(0, GA_TRK_BLOCK_SMP - 1);
+    tic_arm(tic, 0);
+    meas_chans.delete();
+    meas_chans.push_back(chan);
+    wait_count(block_start_of(tic) + GA_TRK_BLOCK_SMP + 1);
+    wait_cycles(4);
+    check(trk_model_written(model) == 64'd1 << chan, {tag, ": no snapshot at the TIC"});
+    for (int i = 0; i < 4; i++) w[i] = trk_model_window(model, chan, i);
+    check_eq({tag, " EPOCH at the TIC"}, w[0], LOST_N_TEST - 1);
+    t3 = epoch_after(tic, w[1] & 32'h3FF, w[2], w[3]);
+    b3 = block_start_of(t3);
+    s = which == 0 ? t3 + 3 : b3 + rng.range(1888, 2040);
+    check(t3 > tic && s > t3 && block_start_of(s) == b3,
+          {tag, ": STOP not after the third epoch in its block"});
+
+    // STOP in time, the START staged for any write up to H + STALE_D_MAX
+    chan_expect({tag, " before the STOP"}, chan, status_word(GA_TRK_ST_PULL_IN, GA_TRK_RS_NONE,
+                                                             1'b0));
+    cmd_issue(cmd_plain(GA_TRK_OP_STOP, chan, s));
+    reg_write(GA_TRK_R_CMD_ERR, 32'h0F);
+    st = cmd_blind(chan, b3 + GA_TRK_BLOCK_SMP + STALE_D_MAX + CMD_LEAD + CMD_MARGIN, 0, 0, 1);
+    cmd_stage(st);
+
+    // the STOP's block held in the model, the START written at H + d
+    wait_count(b3 + 2);
+    wait_cycles(4);
+    service_reports = 1'b0;
+    service_sets = 1'b0;
+    q_takes.delete();
+    q_log = 1'b1;
+    states = rpt_state_count[chan];
+    stale_held = -1;
+    trk_model_overrun_hold(model);
+    ho_prev = handovers;
+    apb_close();
+    while (handovers == ho_prev) @(negedge clk);
+    hand = handover_at;
+    ho_n = handovers;
+    check(longint'(fe_next) - (b3 + GA_TRK_BLOCK_SMP) < 16,
+          {tag, ": handover not of the STOP's block"});
+    stale_write(tag, hand + d, chan, ho_n, 2, after_int);
+    check(st.sample >= cmd_write_lc + CMD_LEAD, {tag, ": START not in time"});
+    service_reports = 1'b1;
+    service_sets = 1'b1;
+    wait_take(tag, chan, hand + d);
+    take = cmd_take_at;
+    t_int = take_of(chan, GA_TRK_Q_INT, ho_n);
+    if (t_int >= 0 && t_int < take)
+      chan_expect({tag, " START taken"}, chan, status_word(GA_TRK_ST_WAIT, GA_TRK_RS_NONE, 1'b1));
+    poll_until_idle(tag);
+
+    // the INT and the STOP_DONE in the block, the START's place among them
+    chan_takes(chan, got);
+    q_log = 1'b0;
+    t_int = take_of(chan, GA_TRK_Q_INT, ho_n);
+    t_stop = take_of(chan, GA_TRK_Q_STOP_DONE, ho_n);
+    if (!(got.size() == 2 && t_int >= 0 && t_stop > t_int))
+      tb_error({tag, ": the bank did not queue the INT and then the STOP_DONE in the block:",
+                takes_text(got)});
+    outcome = t_int < 0 || take < t_int ? OUT_REFUSED : take < t_stop ? OUT_BETWEEN : OUT_AFTER;
+    check(after_int == (outcome != OUT_REFUSED), $sformatf(
+          "%s: the model was given the START %s the INT, the DUT took it %s", tag,
+          after_int ? "after" : "before", outcome == OUT_REFUSED ? "before" : "after"));
+    note($sformatf({"%s: %s (epoch word %0d, INT at H + %0d, STOP_DONE at H + %0d,",
+                    " START at H + %0d)"}, tag, outcome_name(outcome), (t3 - b3) / 16,
+                   t_int - hand, t_stop - hand, take - hand));
+    stale_out[which][outcome]++;
+    stale_finish(tag, chan, outcome, states, st);
+    trk_sig_off(gen, sig);
+  endtask
+
+  // Case 3, after lost_late_case
+  task stale_late_round(int op, int d);
+    string           tag;
+    int              chan = STALE_CHAN;
+    int              which = op == GA_TRK_OP_STOP ? 2 : 3;
+    longint          b;
+    longint          ho_at;
+    longint          read_at;
+    longint          take;
+    longint          t_int;
+    longint          t_late;
+    int              ho_n;
+    int              states;
+    int              outcome;
+    bit              err;
+    bit              after_int;
+    bit              released;
+    cmd_t            c;
+    cmd_t            late;
+    cmd_t            st;
+    q_take_t         got        [$];
+
+    if (op == GA_TRK_OP_STOP) tag = $sformatf("case 3 STOP, CMD at R + %0d", d);
+    else tag = $sformatf("case 3 CONFIG, CMD at R + %0d", d);
+
+    // the third epoch in the last word of block b, the fillers ahead of the
+    // channel running from block b - 6 at two cycles per sample
+    b = block_ahead() + 24 * GA_TRK_BLOCK_SMP;
+    c = cmd_plain(GA_TRK_OP_START, chan, b + rng.range(2020, 2036) - LOST_N_TEST * SMP_PER_MS);
+    c.carr = carrier_word(IF_HZ);
+    c.g2 = g2_for_prn(rng.range(1, 32));
+    c.pull = 3;
+    c.track = 3;
+    cmd_issue(c);
+    for (int f = 0; f < LATE_FILL; f++)
+      cmd_issue(cmd_blind(f, b - 6 * GA_TRK_BLOCK_SMP + rng.range(16, 2031), 0, 0, 1));
+    wait_count(b - 7 * GA_TRK_BLOCK_SMP);
+    fe_duty = 50;
+    wait_count(b - 4 * GA_TRK_BLOCK_SMP + 64);
+    for (int f = 0; f < LATE_FILL; f++)
+      cmd_issue(cmd_plain(GA_TRK_OP_STOP, f, b + rng.range(2032, 2047)));
+    chan_expect({tag, " before the late command"}, chan, status_word(
+                GA_TRK_ST_PULL_IN, GA_TRK_RS_NONE, 1'b0));
+    reg_write(GA_TRK_R_CMD_ERR, 32'h0F);
+    late = cmd_plain(op, chan, b - rng.range(16, 3 * GA_TRK_BLOCK_SMP));
+    late.len = 1;
+    late.pull = 3;
+    late.track = 3;
+    cmd_stage(late);
+
+    // block b held in the model; block b + 1 but its last sample at once
+    wait_count(b + 2);
+    wait_cycles(4);
+    service_reports = 1'b0;
+    service_sets = 1'b0;
+    q_takes.delete();
+    q_log = 1'b1;
+    states = rpt_state_count[chan];
+    stale_held = -1;
+    trk_model_overrun_hold(model);
+    wait_count(b + GA_TRK_BLOCK_SMP);
+    drive_to(b + 2 * GA_TRK_BLOCK_SMP - 1);
+    ho_at = handover_at;
+    ho_n = handovers;
+
+    // the late command just after the rows are read for block b, then the START staged
+    poll_until_read(chan, ho_at, tag);
+    read_at = ctl_read_at[chan];
+    apb_idle_max = 0;
+    cmd_write(late.op, chan, err);
+    apb_idle_max = 3;
+    check(!err, {tag, ": late command refused at the write"});
+    check(late.sample < cmd_write_lc - CMD_LEAD, {tag, ": late command not too late"});
+    wait_take(tag, chan, read_at);
+    st = cmd_blind(chan, b + 2 * GA_TRK_BLOCK_SMP + CMD_LEAD + CMD_MARGIN + STALE_D_MAX, 0, 0, 1);
+    cmd_stage(st);
+
+    // the START at R + d; block b + 1 handed over as soon as the INT is taken
+    released = 1'b0;
+    apb_close();
+    while (cycle < read_at + d - 2) begin
+      drive_edge();
+      if (!released && !u_dut.corr_busy) begin
+        stale_cut(tag, chan, LATE_FILL + 1);
+        fe_mode = FE_RANDOM;
+        fe_duty = 100;
+        released = 1'b1;
+      end
+    end
+    stale_write(tag, read_at + d, chan, ho_n, LATE_FILL + 1, after_int);
+    check(st.sample >= cmd_write_lc + CMD_LEAD, {tag, ": START not in time"});
+    while (!released) begin
+      drive_edge();
+      if (!u_dut.corr_busy) begin
+        fe_mode = FE_RANDOM;
+        fe_duty = 100;
+        released = 1'b1;
+      end
+    end
+    service_reports = 1'b1;
+    service_sets = 1'b1;
+    wait_take(tag, chan, read_at + d);
+    take = cmd_take_at;
+    t_int = take_of(chan, GA_TRK_Q_INT, ho_n);
+    if (t_int >= 0 && t_int < take)
+      chan_expect({tag, " START taken"}, chan, status_word(GA_TRK_ST_WAIT, GA_TRK_RS_NONE, 1'b1));
+    run_samples(2 * GA_TRK_BLOCK_SMP);
+
+    chan_takes(chan, got);
+    q_log = 1'b0;
+    t_int = take_of(chan, GA_TRK_Q_INT, ho_n);
+    t_late = take_of(chan, GA_TRK_Q_LATE, ho_n + 1);
+    if (t_int < 0) tb_error({tag, ": no INT of the channel in block b:", takes_text(got)});
+    if (t_late >= 0 && !(got.size() == 2 && got[0].at == t_int && got[1].at == t_late))
+      tb_error({tag, ": the LATE is not right behind the INT:", takes_text(got)});
+    outcome = t_int < 0 || take < t_int ? OUT_REFUSED : t_late < 0 ? OUT_NONE :
+        take < t_late ? OUT_BETWEEN : OUT_AFTER;
+    check(after_int == (outcome != OUT_REFUSED), $sformatf(
+          "%s: the model was given the START %s the INT, the DUT took it %s", tag,
+          after_int ? "after" : "before", outcome == OUT_REFUSED ? "before" : "after"));
+    note($sformatf("%s: %s (INT at R + %0d, LATE at R + %0d, START at R + %0d)", tag,
+                   outcome_name(outcome), t_int - read_at, t_late < 0 ? -1 : t_late - read_at,
+                   take - read_at));
+    stale_out[which][outcome]++;
+    stale_finish(tag, chan, outcome, states, st);
+  endtask
+
+  task test_gap_stale_cmd();
+    coef_t k;
+
+    cycle_limit = 20_000_000;
+    bring_up(-1);
+    gen_begin(rng.next());
+    k = coef_example(1);
+    k.lost_n = LOST_N_TEST;
+    k.pwr_thr = 65535;
+    coef_write(3, k);
+    reg_write(GA_TRK_R_IRQ_ENABLE, 32'h3F);
+    bank_enable(1'b1);
+    fe_mode = FE_RANDOM;
+    fe_duty = 100;
+    run_samples(600);
+
+    foreach (STALE_D1[i]) stale_stop_round(0, STALE_D1[i]);
+    foreach (STALE_D2[i]) stale_stop_round(1, STALE_D2[i]);
+    foreach (STALE_D3[i]) stale_late_round(GA_TRK_OP_STOP, STALE_D3[i]);
+    foreach (STALE_D3[i]) stale_late_round(GA_TRK_OP_CONFIG, STALE_D3[i]);
+
+    for (int i = 0; i < 4; i++) begin
+      string name = $sformatf("case %0d", i + 1);
+      if (i == 2) name = "case 3 STOP";
+      if (i == 3) name = "case 3 CONFIG";
+      note($sformatf("%s: refused %0d, no entry %0d, between %0d, after %0d", name,
+                     stale_out[i][OUT_REFUSED], stale_out[i][OUT_NONE], stale_out[i][OUT_BETWEEN],
+                     stale_out[i][OUT_AFTER]));
+      check(stale_out[i][OUT_BETWEEN] > 0, $sformatf(
+            "c_trk_stale_cmd: %s never took the START between the INT and the command's entry",
+            name));
+      check(stale_out[i][OUT_REFUSED] > 0 && stale_out[i][OUT_AFTER] > 0, $sformatf(
+            "%s: the writes did not reach both sides of the window", name));
+    end
   endtask
 
 endclass
