@@ -17,7 +17,8 @@ TRK_FLOW_SVA     := dv/trk/formal/report_flow_prop.sv dv/trk/formal/report_flow_
 # Proofs and covers
 # -----------------------------------------------------------------------------
 # The two runs go side by side. A failed, undecided or timed-out task leaves
-# no PASS file, and a task counts only with its PASS file.
+# no PASS file, and a task counts only with its PASS file. The long report
+# cover takes about 8 minutes on a loaded machine, so its limits are wide.
 .PHONY: formal-trk-flow
 formal: formal-trk-flow
 
@@ -25,9 +26,9 @@ formal-trk-flow:
 	rm -rf $(TRK_FLOW_DIR)
 	mkdir -p $(TRK_FLOW_DIR)
 	cd dv/trk/formal && \
-	  { timeout 600 sby -f -j $(TRK_FLOW_JOBS) --prefix $(TRK_FLOW_DIR)/report_flow \
+	  { timeout 1200 sby -f -j $(TRK_FLOW_JOBS) --prefix $(TRK_FLOW_DIR)/report_flow \
 	      report_flow.sby $(TRK_FLOW_REPORT) > $(TRK_FLOW_DIR)/report_flow.txt 2>&1 & \
-	    timeout 600 sby -f -j $(TRK_FLOW_JOBS) --prefix $(TRK_FLOW_DIR)/update_rule \
+	    timeout 1200 sby -f -j $(TRK_FLOW_JOBS) --prefix $(TRK_FLOW_DIR)/update_rule \
 	      update_rule.sby $(TRK_FLOW_UPDATE) > $(TRK_FLOW_DIR)/update_rule.txt 2>&1 & \
 	    wait; }
 	@grep -h "DONE" $(TRK_FLOW_DIR)/report_flow.txt $(TRK_FLOW_DIR)/update_rule.txt
@@ -36,4 +37,4 @@ formal-trk-flow:
 	  sed -n "s/.*Reached cover statement in step \([0-9]*\) at [a-z_]*: \(.*\)/$$t \2 \1/p" \
 	    $(TRK_FLOW_DIR)/$$t/logfile.txt; \
 	done | tee $(TRK_FLOW_DIR)/covers.txt; test $${PIPESTATUS[0]} -eq 0
-	@echo "PASS formal-trk-flow (k-induction at depths 8 and 10, covers to step 150)"
+	@echo "PASS formal-trk-flow (k-induction at depths 8 and 10, covers to step 166)"

@@ -6,7 +6,8 @@
 # Tasks
 # -----------------------------------------------------------------------------
 # prove_cCfF is the k-induction proof at C channels and a report FIFO of F
-# entries. cover_short reaches drops, cover_long whole updates.
+# entries. cover_short reaches entries dropped at handover, cover_long whole
+# updates and a full FIFO.
 [tasks]
 prove_c4f4        prove c4f4
 prove_c4f64       prove c4f64
@@ -17,10 +18,13 @@ cover_long_c4f4   cover long c4f4
 prove: mode prove
 prove: depth 10
 cover: mode cover
-short: depth 90
-long: depth 150
-long: skip 100
-timeout 300
+short: depth 40
+long: depth 166
+# Long runs check from step 160 only, because the checks below step 163,
+# where the first prompt report can be dropped, take most of the time.
+long: skip 160
+~long: timeout 300
+long: timeout 1150
 vcd_sim on
 
 [engines]

@@ -445,15 +445,51 @@ module report_flow_formal #(
     end
   end
 
-  // A live status code holds WAIT, PULL_IN or TRACK.
+  // ---------------------------------------------------------------------------
+  // Entries out of their command's state
+  // ---------------------------------------------------------------------------
+  // A START_DONE, or a LATE with OP START, acts only on a channel in WAIT,
+  // and a STOP_DONE or any other LATE only on one in PULL_IN or TRACK. The
+  // idle engine drops any other such entry when it starts no command and is
+  // not halted, with no status write and no error.
+  wire head_cmd = corr_q_valid && (corr_q_type >= GA_TRK_Q_START_DONE) &&
+      (corr_q_type <= GA_TRK_Q_LATE);
+  wire head_start = (corr_q_type == GA_TRK_Q_START_DONE) ||
+      ((corr_q_type == GA_TRK_Q_LATE) &&
+       (corr_q_data[GA_TRK_QD_OP+:GA_TRK_OP_W] == GA_TRK_OP_START));
+  wire head_in_state = head_start ? (head_state == GA_TRK_ST_WAIT) :
+      ((head_state == GA_TRK_ST_PULL_IN) || (head_state == GA_TRK_ST_TRACK));
+  wire stale_met = regs_enable && eng_idle && !u_loop.u_seq.cmd_start &&
+      !u_loop.u_seq.ovr_halt_q && u_loop.u_seq.seq_go && head_cmd && !head_in_state;
+  wire cmd_work = eng_entry && (eng_kind == KIND_DONE) && !popped && corr_q_valid &&
+      ((eng_state == ENG_WRITE) || (eng_state == ENG_REPORT));
+
+  reg stale_q;
+  always @(posedge clk) stale_q <= rst_n && stale_met;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      stale_dropped : assert (!stale_met || loop_q_ready);
+      stale_idle : assert (!stale_q || eng_idle);
+      stale_no_error : assert (!stale_q || !loop_err_valid);
+      cmd_entry_in_state : assert (!cmd_work || (head_cmd && head_in_state));
+    end
+  end
+
+  // A live status code holds WAIT, PULL_IN or TRACK, and a dropped entry
+  // leaves every code as it was.
   genvar chan;
   generate
     for (chan = 0; chan < CHANNELS; chan = chan + 1) begin : g_code
       wire [3:0] code = u_loop.u_status.g_chan[chan].code_q;
+      reg  [3:0] code_before;
+
+      always @(posedge clk) code_before <= code;
 
       always @(posedge clk) begin
         if (rst_n) begin
           inv_live_code : assert (!code[3] || code[2:1] != 2'd0);
+          stale_no_status : assert (!stale_q || code == code_before);
         end
       end
     end
@@ -463,10 +499,15 @@ module report_flow_formal #(
   // Cover environment
   // ---------------------------------------------------------------------------
   // Cover runs use CTRL, RPT_EN_LO, DROP_COUNT, RPT_HI, CMD_CODE and CMD
-  // alone, with START as the only command and no coefficient access, and
-  // the correlator sends INT and START_DONE entries only, so that the
-  // solver reaches whole updates within the depth. A START_DONE acts only
-  // on a channel that a START has put in WAIT.
+  // alone, with START and STOP as the only commands and no coefficient
+  // access, and the correlator sends INT, START_DONE and LATE entries only,
+  // so that the solver reaches whole updates within the depth.
+  //
+  // A START_DONE acts only on a channel that a START has put in WAIT, so a
+  // started channel gives at most three reports without an INT: its
+  // START_DONE, a LATE or an overrun that makes it LOST, and a STOP. The
+  // FIFO of four is therefore full only after two STARTs, so the second
+  // drop needs about 94 steps and the dropped prompt report about 163.
 `ifdef REPORT_COVER_QUIET
   wire [13:0] quiet_addr = paddr;
 
@@ -476,27 +517,31 @@ module report_flow_formal #(
                          quiet_addr == GA_TRK_R_DROP_COUNT || quiet_addr == GA_TRK_R_RPT_HI ||
                          quiet_addr == GA_TRK_R_CMD_CODE || quiet_addr == GA_TRK_R_CMD);
     quiet_enable : assume (!(psel && quiet_addr == GA_TRK_R_CTRL) || pwdata[0]);
-    quiet_start :
-    assume (!(psel && quiet_addr == GA_TRK_R_CMD) || pwdata[1:0] == GA_TRK_OP_START);
+    quiet_command :
+    assume (!(psel && quiet_addr == GA_TRK_R_CMD) || pwdata[1:0] == GA_TRK_OP_START ||
+            pwdata[1:0] == GA_TRK_OP_STOP);
     quiet_queue :
-    assume (!corr_q_valid || corr_q_type == GA_TRK_Q_INT || corr_q_type == GA_TRK_Q_START_DONE);
+    assume (!corr_q_valid || corr_q_type == GA_TRK_Q_INT || corr_q_type == GA_TRK_Q_START_DONE ||
+            corr_q_type == GA_TRK_Q_LATE);
   end
 `endif
 
   // ---------------------------------------------------------------------------
   // Covers
   // ---------------------------------------------------------------------------
-  // Short runs reach drops and withdrawn entries, long runs whole updates.
+  // Short runs reach entries dropped at handover and withdrawn entries, long
+  // runs whole updates and a full FIFO.
   always @(posedge clk) begin
     if (rst_n) begin
 `ifdef REPORT_COVER_LONG
       report_prompt_written : cover (u_prop.push && u_prop.prompt);
       report_prompt_dropped : cover (u_prop.drop && u_prop.prompt);
       report_disabled : cover (u_prop.prompt && !u_prop.keep);
-`else
       report_drop_counted : cover (u_prop.drop && u_prop.drops_q == 16'd1);
+`else
       report_int_dropped : cover (u_prop.take_drop && !u_prop.halted_q);
       report_overrun_withdrawn : cover (u_prop.halted_q && u_prop.take && eng_idle);
+      report_stale_dropped : cover (stale_met && loop_q_ready);
 `endif
     end
   end

@@ -8,6 +8,8 @@ module ga_trk_corr_queue_sva (
     input logic         q_clear,
     input logic         q_int_load,
     input logic         q_cmd_push,
+    input logic [  2:0] q_cmd_type,
+    input logic [  1:0] q_cmd_op,
     input logic         q_snap_push,
     input logic         q_set_req,
     input logic         q_set_load,
@@ -23,6 +25,7 @@ module ga_trk_corr_queue_sva (
 
   localparam logic [2:0] Q_INT = 3'd0;
   localparam logic [2:0] Q_SET_DONE = 3'd5;
+  localparam int QD_OP = 0;
 
   // ---------------------------------------------------------------------------
   // Check enable
@@ -93,6 +96,16 @@ module ga_trk_corr_queue_sva (
   assert property (@(posedge clk) disable iff (!sva_rst_n)
       (q_int_load || q_cmd_push || q_snap_push || q_set_load) && !q_clear |=> corr_q_valid);
 
+  // A command entry carries the command's OP in its data.
+  a_cmd_entry :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      q_cmd_push && !q_clear |=>
+      corr_q_type == $past(
+      q_cmd_type
+  ) && corr_q_data[QD_OP+:2] == $past(
+      q_cmd_op
+  ));
+
 endmodule
 
 bind ga_trk_corr_queue ga_trk_corr_queue_sva u_sva (
@@ -101,6 +114,8 @@ bind ga_trk_corr_queue ga_trk_corr_queue_sva u_sva (
     .q_clear     (q_clear),
     .q_int_load  (q_int_load),
     .q_cmd_push  (q_cmd_push),
+    .q_cmd_type  (q_cmd_type),
+    .q_cmd_op    (q_cmd_op),
     .q_snap_push (q_snap_push),
     .q_set_req   (q_set_req),
     .q_set_load  (q_set_load),

@@ -5,28 +5,32 @@
 module ga_trk_corr_slot_sva #(
     parameter int CHANNELS = 48
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       slot_clear,
-    input logic       corr_ctl_req,
-    input logic [7:0] corr_ctl_addr,
-    input logic       loop_ctl_gnt,
-    input logic       corr_ram_en,
-    input logic       corr_ram_we,
-    input logic [7:0] corr_ram_addr,
-    input logic       slot_go,
-    input logic       slot_front_empty,
-    input logic       slot_int_pend,
-    input logic       slot_start_step,
-    input logic       slot_cmd_push,
-    input logic       slot_snap_push,
-    input logic       slot_snap_ready,
-    input logic       slot_q_free,
-    input logic [2:0] slot_act,
-    input logic [2:0] lane_acc_wr_rows,
-    input logic       lane_last_valid,
-    input logic       drained,
-    input logic       cmd_done
+    input logic        clk,
+    input logic        rst_n,
+    input logic        slot_clear,
+    input logic        corr_ctl_req,
+    input logic [ 7:0] corr_ctl_addr,
+    input logic        loop_ctl_gnt,
+    input logic [24:0] slot_ctl_param,
+    input logic        corr_ram_en,
+    input logic        corr_ram_we,
+    input logic [ 7:0] corr_ram_addr,
+    input logic        slot_go,
+    input logic        slot_front_empty,
+    input logic        slot_int_pend,
+    input logic        slot_start_step,
+    input logic        slot_cmd_push,
+    input logic [ 2:0] slot_cmd_type,
+    input logic [ 1:0] slot_cmd_op,
+    input logic [ 5:0] slot_chan,
+    input logic        slot_snap_push,
+    input logic        slot_snap_ready,
+    input logic        slot_q_free,
+    input logic [ 2:0] slot_act,
+    input logic [ 2:0] lane_acc_wr_rows,
+    input logic        lane_last_valid,
+    input logic        drained,
+    input logic        cmd_done
 );
 
   localparam int STATE_ROWS = 5;
@@ -34,6 +38,14 @@ module ga_trk_corr_slot_sva #(
 
   localparam logic [2:0] ACT_RUN = 3'd2;
   localparam logic [2:0] ACT_START = 3'd3;
+
+  localparam logic [2:0] Q_START_DONE = 3'd1;
+  localparam logic [2:0] Q_STOP_DONE = 3'd2;
+  localparam logic [2:0] Q_LATE = 3'd3;
+  localparam logic [1:0] OP_NONE = 2'd0;
+  localparam logic [1:0] OP_START = 2'd1;
+  localparam logic [1:0] OP_STOP = 2'd2;
+  localparam int PARAM_OP = 23;
 
   // ---------------------------------------------------------------------------
   // Check enable
@@ -128,6 +140,42 @@ module ga_trk_corr_slot_sva #(
   assert property (@(posedge clk) disable iff (!sva_rst_n)
       lane_last_valid && !slot_clear |-> !drained);
 
+  // ---------------------------------------------------------------------------
+  // Command entries
+  // ---------------------------------------------------------------------------
+  // slot_ctl_param carries bits 32 to 56 of a control row in the cycle after
+  // its read is granted, and row 1 holds the OP at bit 55.
+  logic       sva_op_read;
+  logic [1:0] sva_op;
+  logic [5:0] sva_op_chan;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_op_read <= 1'b0;
+      sva_op      <= OP_NONE;
+      sva_op_chan <= 6'd0;
+    end else begin
+      sva_op_read <= corr_ctl_req && loop_ctl_gnt && (corr_ctl_addr[1:0] == 2'd1) && !slot_clear;
+      if (corr_ctl_req && loop_ctl_gnt && (corr_ctl_addr[1:0] == 2'd1)) begin
+        sva_op_chan <= corr_ctl_addr[7:2];
+      end
+      if (sva_op_read) begin
+        sva_op <= slot_ctl_param[PARAM_OP+:2];
+      end
+    end
+  end
+
+  a_cmd_op_read :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      slot_cmd_push |-> slot_cmd_op == sva_op && slot_chan == sva_op_chan);
+
+  a_cmd_type_op :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      slot_cmd_push |->
+      (slot_cmd_type == Q_START_DONE && slot_cmd_op == OP_START) ||
+      (slot_cmd_type == Q_STOP_DONE && slot_cmd_op == OP_STOP) ||
+      (slot_cmd_type == Q_LATE && slot_cmd_op != OP_NONE));
+
 endmodule
 
 bind ga_trk_corr_slot ga_trk_corr_slot_sva #(
@@ -139,6 +187,7 @@ bind ga_trk_corr_slot ga_trk_corr_slot_sva #(
     .corr_ctl_req    (corr_ctl_req),
     .corr_ctl_addr   (corr_ctl_addr),
     .loop_ctl_gnt    (loop_ctl_gnt),
+    .slot_ctl_param  (slot_ctl_param),
     .corr_ram_en     (corr_ram_en),
     .corr_ram_we     (corr_ram_we),
     .corr_ram_addr   (corr_ram_addr),
@@ -147,6 +196,9 @@ bind ga_trk_corr_slot ga_trk_corr_slot_sva #(
     .slot_int_pend   (slot_int_pend),
     .slot_start_step (slot_start_step),
     .slot_cmd_push   (slot_cmd_push),
+    .slot_cmd_type   (slot_cmd_type),
+    .slot_cmd_op     (slot_cmd_op),
+    .slot_chan       (slot_chan),
     .slot_snap_push  (slot_snap_push),
     .slot_snap_ready (slot_snap_ready),
     .slot_q_free     (slot_q_free),

@@ -11,11 +11,14 @@ module ga_trk_loop_seq_sva (
     input logic       corr_q_valid,
     input logic       loop_q_ready,
     input logic [2:0] corr_q_type,
+    input logic [1:0] corr_q_op,
     input logic       regs_cmd_valid,
     input logic       loop_cmd_ready,
     input logic       cmd_start,
     input logic       eng_idle,
     input logic       eng_entry,
+    input logic [1:0] eng_kind,
+    input logic       ovr_halt,
     input logic       micro_int,
     input logic       micro_start,
     input logic [6:0] eng_step,
@@ -31,9 +34,13 @@ module ga_trk_loop_seq_sva (
   localparam logic [2:0] Q_INT = 3'd0;
   localparam logic [2:0] Q_START_DONE = 3'd1;
   localparam logic [2:0] Q_LATE = 3'd3;
-  localparam logic [2:0] ST_IDLE = 3'd0;
-  localparam logic [2:0] ST_LOST = 3'd4;
-  localparam logic [3:0] ENG_OVR = 4'd8;
+  localparam logic [1:0] OP_START = 2'd1;
+  localparam logic [2:0] ST_WAIT = 3'd1;
+  localparam logic [2:0] ST_PULL_IN = 3'd2;
+  localparam logic [2:0] ST_TRACK = 3'd3;
+  localparam logic [3:0] ENG_WRITE = 4'd4;
+  localparam logic [3:0] ENG_REPORT = 4'd5;
+  localparam logic [1:0] KIND_DONE = 2'd3;
   localparam int STEP_LAST = 127;
 
   logic sva_reset_seen = 1'b0;
@@ -97,27 +104,50 @@ module ga_trk_loop_seq_sva (
       !(q_discard && regs_enable) || eng_idle);
 
   // ---------------------------------------------------------------------------
-  // Entries of stopped channels
+  // Entries out of their command's state
   // ---------------------------------------------------------------------------
-  // The idle engine reads the state of the offered entry's channel when it
-  // starts no command. A START_DONE, STOP_DONE or LATE of an IDLE or LOST
-  // channel is dropped there and never worked on.
+  // A START_DONE, or a LATE with OP START, belongs to a channel in WAIT, and
+  // a STOP_DONE or any other LATE to one in PULL_IN or TRACK. The idle
+  // engine reads the state of the offered entry's channel when it starts no
+  // command and is not halted, and drops the entry if the channel is in any
+  // other state.
   wire sva_head_cmd = corr_q_valid && (corr_q_type >= Q_START_DONE) && (corr_q_type <= Q_LATE);
-  wire sva_head_stopped = (sel_state == ST_IDLE) || (sel_state == ST_LOST);
-  wire sva_stopped_entry = regs_enable && eng_idle && !cmd_start && sva_head_cmd &&
-      sva_head_stopped;
+  wire sva_head_start = (corr_q_type == Q_START_DONE) ||
+      ((corr_q_type == Q_LATE) && (corr_q_op == OP_START));
+  wire sva_head_in_state = sva_head_start ? (sel_state == ST_WAIT) :
+      ((sel_state == ST_PULL_IN) || (sel_state == ST_TRACK));
+  wire sva_stale_entry = regs_enable && eng_idle && !cmd_start && !ovr_halt && sva_head_cmd &&
+      !sva_head_in_state;
 
-  a_stopped_entry_dropped :
+  a_stale_entry_dropped :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
-      !(sva_stopped_entry && seq_go) || loop_q_ready);
+      !(sva_stale_entry && seq_go) || loop_q_ready);
 
-  a_stopped_entry_idle :
+  a_stale_entry_idle :
+  assert property (@(posedge clk) disable iff (!sva_rst_n) sva_stale_entry |=> eng_idle);
+
+  // The status of the channel is written only with the report at the end of
+  // the work on an entry, so the state read during the work is the one the
+  // entry met when it was taken up.
+  wire sva_cmd_work = regs_enable && eng_entry && (eng_kind == KIND_DONE) && corr_q_valid &&
+      ((eng_state == ENG_WRITE) || (eng_state == ENG_REPORT));
+
+  a_cmd_entry_in_state :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
-      sva_stopped_entry |=> !regs_enable || eng_idle || (eng_state == ENG_OVR));
+      !sva_cmd_work || (sva_head_cmd && sva_head_in_state));
 
-  c_stopped_entry_dropped :
+  c_stale_entry_dropped :
   cover property (@(posedge clk) disable iff (!sva_rst_n)
-      sva_stopped_entry && seq_go && loop_q_ready);
+      sva_stale_entry && seq_go && loop_q_ready);
+
+  c_stale_entry_dropped_wait :
+  cover property (@(posedge clk) disable iff (!sva_rst_n)
+      sva_stale_entry && seq_go && loop_q_ready && (sel_state == ST_WAIT));
+
+  c_late_start_acts :
+  cover property (@(posedge clk) disable iff (!sva_rst_n)
+      sva_cmd_work && (eng_state == ENG_REPORT) && q_pop && (corr_q_type == Q_LATE) &&
+      (corr_q_op == OP_START));
 
   // ---------------------------------------------------------------------------
   // Start after the coefficient rows are cleared
@@ -152,11 +182,14 @@ bind ga_trk_loop_seq ga_trk_loop_seq_sva u_sva (
     .corr_q_valid  (corr_q_valid),
     .loop_q_ready  (loop_q_ready),
     .corr_q_type   (corr_q_type),
+    .corr_q_op     (corr_q_data[GA_TRK_QD_OP+:GA_TRK_OP_W]),
     .regs_cmd_valid(regs_cmd_valid),
     .loop_cmd_ready(loop_cmd_ready),
     .cmd_start      (cmd_start),
     .eng_idle      (eng_idle),
     .eng_entry     (eng_entry_q),
+    .eng_kind      (eng_kind_q),
+    .ovr_halt      (ovr_halt_q),
     .micro_int     (micro_int),
     .micro_start   (micro_start),
     .eng_step      (eng_step),
