@@ -263,7 +263,8 @@ each one. A test name is a target ``make test-<name>``.
      - ``trk_gap_lost_cmd``: a STOP in time a few samples after the epoch
        that makes the channel LOST, and a STOP and a CONFIG too late with
        the LATE behind that INT, each entry seen in the queue.
-       a_stopped_entry_dropped in ga_trk_loop_seq_sva
+       a_stale_entry_dropped in ga_trk_loop_seq_sva, which holds the
+       wider rule of DR-T8
      - run, passes
    * - DR-T7
      - An overrun withdrew a START_DONE, STOP_DONE or LATE while the loop
@@ -283,4 +284,34 @@ each one. A test name is a target ``make test-<name>``.
        engine's work on a START_DONE, STOP_DONE, LATE or INT, the cut given
        the entries the bank took, every report and status against the
        model. a_ctl_write_pending in ga_trk_loop_sva
+     - run, passes
+   * - DR-T8
+     - The DR-T6 rule dropped a START_DONE, STOP_DONE or LATE only when its
+       channel was IDLE or LOST. A channel made LOST (WEAK) by an INT with a
+       STOP or CONFIG outstanding could still have that command's STOP_DONE
+       or LATE behind the INT in the queue, or still to be queued by its
+       slot, and a START of the channel taken in between put it in WAIT.
+       The entry then acted on the WAIT channel. It set the channel IDLE,
+       wrote control rows 1 and 2 over the START's command, cleared the
+       outstanding bit and sent an IDLE state report, so the START never
+       acted.
+     - medium
+     - A START_DONE, STOP_DONE or LATE acts only if its channel is in the
+       state that its command left it in, WAIT for a START and PULL_IN or
+       TRACK for a STOP or CONFIG. Any other such entry is dropped without
+       a report, an error or a control row write. The correlator places the
+       command's OP in every START_DONE, STOP_DONE and LATE, so a LATE
+       tells which command it belongs to (design specification 3.11 and
+       4.7). A command from the registers is still taken before the next
+       entry, within the 200 cycles of interface datasheet 5.1.
+     - ``trk_gap_stale_cmd``: channel 24 made LOST (WEAK) with a STOP or
+       CONFIG outstanding and a START of the channel written at points
+       swept over the INT and the STOP_DONE behind it (INT late in the
+       block with the STOP three samples after its epoch, INT early in the
+       block with the STOP sample late in it) or the LATE of a STOP and of
+       a CONFIG from the next block. Each START taken after the INT in WAIT
+       (CHAN_STATUS 0x101), then acting at its sample with a PULL_IN report
+       and no CMD_ERR bit, and at least one taken between the INT and the
+       entry in every case. a_stale_entry_dropped and a_cmd_entry_in_state
+       in ga_trk_loop_seq_sva
      - run, passes

@@ -810,6 +810,21 @@ trk_gap_lost_cmd      set 3 with LOST_N 3 and PWR_THR 65,535, so the third
                       command first. Each entry dropped: CHAN_STATUS LOST
                       (WEAK), no state report, CMD_ERR clear, every report
                       against the model, and each case seen in the queue
+trk_gap_stale_cmd     set 3 of trk_gap_lost_cmd on channel 24, so its third
+                      integration makes it LOST (WEAK) with a STOP or CONFIG
+                      outstanding, and a staged START of the channel written
+                      at 12 points (9 for a late command) swept over the INT
+                      and that command's entry. The STOP three samples after
+                      the third epoch (INT late in the block, STOP_DONE right
+                      behind it), the epoch in the first 20 words and the STOP
+                      in the last 10 (STOP_DONE queued at the end of the
+                      slot), and a STOP and a CONFIG too late (LATE of the
+                      next block behind the INT). A START taken before the INT
+                      refused (OUTSTANDING). One taken after it in WAIT
+                      (CHAN_STATUS 0x101), then acting at its sample with one
+                      state report (PULL_IN) and no CMD_ERR bit. Fails unless
+                      every case takes a START between the INT and the entry
+                      and the writes reach both sides. Seed 8809
 trk_gap_ovr_write     46 to 48 channels, five of them (35 among them)
                       started in one block that also holds a STOP, a STOP
                       too late and a TIC, the next block at one sample per
@@ -1382,6 +1397,14 @@ channel picked by the solver and held for the whole trace, so it holds for
 every channel. The report flow follows every integration at once, because
 the engine owes at most one report at a time.
 
+The report flow harness (``report_flow_formal.sv``) also proves the drop
+rule of design specification 4.7. An offered START_DONE, STOP_DONE or LATE
+whose channel is not in its command's state is taken at once by the idle
+engine that starts no command (stale_dropped), and in the next cycle the
+engine is idle (stale_idle), sets no error (stale_no_error) and no status
+code has changed (stale_no_status). Such an entry that is worked on finds
+its command's state (cmd_entry_in_state).
+
 Both property files also run in every tracking bank test.
 ``report_flow_bind.sv`` binds report_flow_prop into ga_trk at the full
 FIFO depth, and ``update_rule_bind.sv`` binds one update_rule_prop per
@@ -1405,28 +1428,32 @@ The cover tasks narrow the environment so that the solver reaches whole
 updates within the depth. The update rule cover drives the tracked channel
 alone, started by a START command and its START_DONE entry, with no other
 command, COEF access, overrun or output stall. The report flow covers use
-CTRL, RPT_EN_LO, DROP_COUNT, RPT_HI, CMD_CODE and CMD alone, with START as
-the only command and INT and START_DONE entries only. A START_DONE of a
-channel that is not live is dropped, so a channel must be put in WAIT by a
-START first. The first 32 cycles after reset clear the coefficient rows, a
-START takes 17 microcode steps and three row writes, and an update takes
-66 microcode steps before its row writes, so the first prompt report comes
-about 130 cycles after reset. The long cover tasks check from step 100 on
-only, which spares the solver the shorter depths.
+CTRL, RPT_EN_LO, DROP_COUNT, RPT_HI, CMD_CODE and CMD alone, with START and
+STOP as the only commands and INT, START_DONE and LATE entries only. A
+START_DONE acts only on a channel that a START has put in WAIT, so a
+started channel gives at most three reports without an INT (its
+START_DONE, a LATE or an overrun that makes it LOST, and a STOP), and the
+FIFO of four is full only after two STARTs. The first 32 cycles after
+reset clear the coefficient rows, a START takes 17 microcode steps and
+three row writes, and an update takes 66 microcode steps before its row
+writes, so the first prompt report comes about 130 cycles after reset and
+a dropped prompt report about 163. The long report cover checks from step
+160 on and the update rule cover from step 100 on, which spares the solver
+the shorter depths.
 
 8.6.4 Tasks and results
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The tasks are listed below. Each has a limit of 300 s, and a task counts
-only with its PASS file.
+The tasks are listed below. Each has a limit of 300 s, except
+cover_long_c4f4 with 1,150 s, and a task counts only with its PASS file.
 
 =============================  ======  ================================================
 task                           mode    content
 =============================  ======  ================================================
 report_flow prove_c4f4         prove   k-induction, depth 10, FIFO depth 4
 report_flow prove_c4f64        prove   k-induction, depth 10, FIFO depth 64
-report_flow cover_short_c4f4   cover   depth 90, FIFO depth 4
-report_flow cover_long_c4f4    cover   steps 100 to 150, FIFO depth 4
+report_flow cover_short_c4f4   cover   depth 40, FIFO depth 4
+report_flow cover_long_c4f4    cover   steps 160 to 166, FIFO depth 4
 update_rule prove_c4           prove   k-induction, depth 8
 update_rule cover_c4           cover   steps 100 to 140
 =============================  ======  ================================================
@@ -1434,11 +1461,10 @@ update_rule cover_c4           cover   steps 100 to 140
 Every task uses ``smtbmc bitwuzla`` and passes. Induction closes at depth 5
 for the update rule and at depth 8 for the report flow, which fails
 induction at depth 7 (report_drop_cause) and is run at depth 10. The two
-runs go side by side. With ``TRK_FLOW_JOBS=1``, so one task at a time in
-each run, ``make formal-trk-flow`` took 4 min 20 s of wall time in one run
-on the shared 8-core machine. The solver took 149 s for cover_long_c4f4,
-84 s for cover_short_c4f4 and 86 s for update_rule cover_c4, and under
-30 s for each proof. The steps at which the covers are reached (``make
+runs go side by side. ``make formal-trk-flow`` took 7 min 55 s of wall
+time in one run on the shared 8-core machine at a load of 6 to 9. The
+solver took 473 s for cover_long_c4f4, 28 s for cover_short_c4f4 and 146 s
+for update_rule cover_c4, and under 30 s for each proof. The steps at which the covers are reached (``make
 formal-trk-flow``, ``build/formal_trk_flow/covers.txt``) are listed below.
 
 ==========================  ====  ==================================================
@@ -1446,20 +1472,23 @@ cover                       step  state
 ==========================  ====  ==================================================
 report_overrun_withdrawn    10    an entry taken and dropped by the halted engine
 report_int_dropped          34    an INT of a channel that is not live dropped
-report_drop_counted         81    the first report dropped by a full FIFO counted
+report_stale_dropped        34    a START_DONE or LATE out of its command's state
+                                  dropped
 update_read_held_back       100   a control read of the channel held back during
                                   its update
-report_prompt_written       130   a prompt report written into the FIFO
 update_report_running       132   a prompt report that leaves the channel running
-report_disabled             132   a prompt report without CHANGE held back by a
-                                  clear RPT_EN bit
 update_read_after           133   a control read granted after the update wrote
                                   row 0
-report_prompt_dropped       145   a prompt report dropped by a full FIFO
+report_drop_counted         160   the first report dropped by a full FIFO counted
+report_prompt_written       160   a prompt report written into the FIFO
+report_disabled             160   a prompt report without CHANGE held back by a
+                                  clear RPT_EN bit
+report_prompt_dropped       163   a prompt report dropped by a full FIFO
 ==========================  ====  ==================================================
 
-Steps of 100 and more are bounded below by the start of checking, so the
-held-back read can occur earlier than listed. The proofs found no
+Steps of 100 in the update rule and of 160 in the report flow are bounded
+below by the start of checking, so those covers can be reached earlier than
+listed. The proofs found no
 disagreement with the specification. Two one-line faults planted in copies
 of the RTL each kept prove_c4f4 from passing: an engine that drops the INT
 of a channel in PULL_IN (report_drop_cause) and a report FIFO that ignores
@@ -1658,10 +1687,7 @@ every point and the tests behind it.
 
 The cover statements of the checkers in ``dv/trk/sva`` are printed with
 their counts under a heading of their own and do not decide the target.
-Two of them have no hit. c_stopped_entry_dropped of ga_trk_loop_seq_sva
-records a START_DONE, STOP_DONE or LATE of an IDLE or LOST channel
-dropped by the idle engine. No test queues such an entry, for example
-behind an INT that makes its channel LOST. c_saturate of
+One of them has no hit. c_saturate of
 ga_trk_lane_acc_sva records the IE accumulator at its limit. A 20 ms
 integration of a noiseless signal at full amplitude brings the prompt
 sum to about 8.7 million against the limit of 8,388,607, and the early sum

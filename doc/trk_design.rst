@@ -292,13 +292,18 @@ every other entry of the slot. The entry types are listed below.
 type        code  payload
 ==========  ====  =============================================================
 INT         0     channel, CONFIG flag, epoch, IE, QE, IP, QP, IL, QL
-START_DONE  1     channel
-STOP_DONE   2     channel
-LATE        3     channel
+START_DONE  1     channel, OP of the command
+STOP_DONE   2     channel, OP of the command
+LATE        3     channel, OP of the command
 SNAP        4     channel, epoch_s, chip, code_frac, cycles, phase, carrier
                   word, code word
 SET_DONE    5     none
 ==========  ====  =============================================================
+
+A START_DONE, STOP_DONE or LATE carries the op field of the control rows
+that its slot read (section 5) in data bits 1:0. The loop engine needs it
+for a LATE, which acts in a different channel state for a START than for
+a STOP or CONFIG (4.7).
 
 4 Loop engine
 =============
@@ -307,16 +312,21 @@ SET_DONE    5     none
 ------------------------------------
 
 The loop engine takes queue entries in arrival order. A command from the
-registers is taken before the next entry. The queue is the correlator's
-output entry. The loop engine works on the offered entry in place and
-takes it once it no longer needs its payload. It takes an INT at step 2
-of its update, once the CORDIC and the magnitudes have their inputs and
-the engine holds the prompts, epoch and CONFIG flag, and any other entry
-at the end of its processing. The correlator's read of the
-control rows of channel c waits while the queue holds, or the engine is
-processing, an entry of type INT, START_DONE, STOP_DONE or LATE of c or a
-command for c, because each of them writes c's control rows. An update takes at most 128 cycles from the
-start of its processing to the write of the control rows.
+registers is taken before the next entry, even when entries of its
+channel are still in the queue or still to be queued by the channel's
+slot. A START_DONE, STOP_DONE or LATE among them acts only if the channel
+is still in the state that the entry's command left it in (4.7), so an
+entry of a command that the channel has dropped does not act on a command
+taken after it. The queue is the correlator's output entry. The loop
+engine works on the offered entry in place and takes it once it no longer
+needs its payload. It takes an INT at step 2 of its update, once the
+CORDIC and the magnitudes have their inputs and the engine holds the
+prompts, epoch and CONFIG flag, and any other entry at the end of its
+processing. The correlator's read of the control rows of channel c waits
+while the queue holds, or the engine is processing, an entry of type INT,
+START_DONE, STOP_DONE or LATE of c or a command for c, because each of
+them can write c's control rows. An update takes at most 128 cycles from
+the start of its processing to the write of the control rows.
 
 An integration that ends in block n therefore sets the NCO words that the
 correlator uses for the whole of block n + 1 and later blocks.
@@ -440,14 +450,28 @@ the state change. If the entry's CONFIG flag is set, the new sets become
 the channel's sets after this update, the outstanding bit is cleared and
 the spacing written is that of the new set for the new state.
 
-A START_DONE makes the channel PULL_IN, a STOP_DONE makes it IDLE and a
-LATE makes a running channel LOST (LATE) and a WAIT channel IDLE (LATE).
-Each clears the command in the control rows and the outstanding bit and
-sends a state report. A SNAP adds the channel's state at the time it is processed, after
-every other entry of its slot, and goes to the registers as 4
-measurement rows. An INT, START_DONE, STOP_DONE or LATE of a channel
-that is no longer live when it is processed is dropped without a report
-(for instance a STOP_DONE behind an INT that made the channel LOST). A SET_DONE goes to the registers.
+The OP of a START_DONE, STOP_DONE or LATE gives its command, and the
+entry acts only if the channel is still in the state that the command
+left it in. That state is WAIT for a START and PULL_IN or TRACK for a STOP
+or CONFIG. A START_DONE then makes the channel PULL_IN, a STOP_DONE makes
+it IDLE, and a LATE makes a WAIT channel IDLE (LATE) and a running channel
+LOST (LATE). Each clears the command in the control rows and the
+outstanding bit and sends a state report. A SNAP adds the channel's state
+at the time it is processed, after every other entry of its slot, and
+goes to the registers as 4 measurement rows. A SET_DONE goes to the
+registers.
+
+A START_DONE, STOP_DONE or LATE whose channel is in any other state when
+it is processed is dropped without a report, an error or a control row
+write, and an INT of a channel that is not running is dropped without a
+report. Such a command entry belongs to a STOP or CONFIG that the channel
+dropped when an INT made it LOST (4.6). It can still be in the queue
+behind that INT, or still to be queued by the slot, when a START of the
+channel is taken and puts the channel in WAIT. It then finds WAIT and is
+dropped, while every entry of the new START comes from a later read of
+the control rows and is queued behind it. An outstanding START cannot be
+dropped in this way, because an INT of a WAIT channel is dropped, and an
+overrun or a bank clear that drops commands also empties the queue.
 
 4.8 Commands
 ------------

@@ -449,6 +449,9 @@ bit is cleared when it does.
   next integration on.
 
 A channel that goes LOST drops its outstanding command without an error.
+The dropped command has no later effect. A START of the channel taken
+after it went LOST is handled as any other START (5.3, 5.5), whatever the
+sample count of the dropped command.
 
 5.5 Time windows
 ----------------
@@ -469,9 +472,10 @@ rate allowed by 2.2. A command issued before any sample has been accepted
 since the bank was enabled is in time if s is at or after the start count
 of block 0.
 
-A command that is too late sets CMD_ERR.LATE. A running channel then
-enters LOST with reason LATE. A channel in WAIT returns to IDLE with
-reason LATE, so the START is refused. Both send a state report.
+A command that is too late sets CMD_ERR.LATE, unless its channel has
+dropped it (5.4). A running channel then enters LOST with reason LATE. A
+channel in WAIT returns to IDLE with reason LATE, so the START is
+refused. Both send a state report.
 
 5.6 Enable and halt
 -------------------
@@ -641,6 +645,10 @@ engine                                                update
 integration of a channel ends while its STOP is       the integration is made
 outstanding and before the STOP sample                and reported
 channel goes LOST with a command outstanding          the command is dropped
+START taken after LOST dropped a command              the START acts at its own
+                                                      sample, whatever the
+                                                      sample of the dropped
+                                                      command
 COEF write while a channel uses the set               every update uses the old
                                                       or the new value of the
                                                       word, split as in 3.4
