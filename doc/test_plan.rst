@@ -1024,8 +1024,12 @@ with their proofs in ``dv/mutants/equivalent.txt``, their waivers in
 ``dv/mutants/waivers.txt`` and the open rows in ``dv/mutants/open.txt``.
 The table was refilled after the lanes lost their second accumulator
 bank. T46 and T50 left it with their lines, and T58 and T59 were drawn in
-their place. ``make mutants-trk`` kills 28 of the 30 rows and proves the
-other two equivalent, as listed below. No row is waived or open.
+their place. T60 was written by hand. It puts back the drop rule of the
+loop engine before entries carried their OP (a START_DONE, STOP_DONE or
+LATE dropped only for an IDLE or LOST channel) and runs against
+trk_gap_stale_cmd and trk_gap_lost_cmd. ``make mutants-trk`` kills 29 of
+the 31 rows and proves the other two equivalent, as listed below. No row
+is waived or open.
 
 ====  =============  =====================================================
 row   verdict        reason
