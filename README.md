@@ -175,11 +175,11 @@ Measured results of the bank, each with the make target that measured it:
 | synthesized netlist started from X | pready and irq low in reset, pready, pslverr and irq known in every cycle after the release, ID read in the first cycle allowed, every register at its header reset value | every control output known after reset | `make test-gl_trk_reset_x` |
 | layout: die and core area | 1.984 mm2 (2,480 x 800 um) and 1.845 mm2 | | `make pnr-trk` |
 | layout: utilization, cells and macros over core | 59.7% | | `make pnr-trk` |
-| layout: standard cells after layout, macros, fill and decap apart | 49,346 | | `make pnr-trk` |
-| layout: hold repair cells among them | 7,505 | | `make pnr-trk` |
-| layout: nets routed, router DRC violations | 49,651 of 49,651, 0 | every net routed, no violation | `make pnr-trk` |
-| layout: worst setup slack, slow and fast corner, clock uncertainty 0.3 ns | +1.123 ns, +4.348 ns | no negative slack | `make pnr-trk` |
-| layout: worst hold slack, slow and fast corner, clock uncertainty 0.3 ns | +0.676 ns, +0.082 ns | no negative slack | `make pnr-trk` |
+| layout: standard cells after layout, macros, fill and decap apart | 49,607 | | `make pnr-trk` |
+| layout: hold repair cells among them | 7,368 | | `make pnr-trk` |
+| layout: nets routed, router DRC violations | 49,906 of 49,906, 0 | every net routed, no violation | `make pnr-trk` |
+| layout: worst setup slack, slow and fast corner, clock uncertainty 0.3 ns | +0.997 ns, +4.363 ns | no negative slack | `make pnr-trk` |
+| layout: worst hold slack, slow and fast corner, clock uncertainty 0.3 ns | +0.601 ns, +0.086 ns | no negative slack | `make pnr-trk` |
 | synthesized netlist, one channel at 45 dB-Hz from START over 13 ms, seed 101 | 13 reports, 5 measurement sets and all CHAN_STATUS and CMD_ERR words equal to the model (1,939 checks, 716 s in Icarus beside a layout) | the netlist passes one top-level test | `make test-gl_trk_single` |
 
 The performance figures are those of the bit-exact model. They carry over to the RTL as far as the short runs above, in which the RTL matched the model bit for bit.
@@ -225,7 +225,7 @@ Each line names an open item and its reason.
 - The specification says a job without a usable capture ends at once with NO_CAPTURE but gives no cycle figure. `make test-top_abort_units` sees the result written 4 cycles after the push, and the tests allow up to 1,000 cycles.
 - RES_* reads reach the 4-wait-state limit of the specification when they meet a result write and a job take, which leaves no margin.
 - The tracking bank synthesizes to 39,395 standard cells against the limit of 30,000 (`make synth-trk`): correlator slot control 8,276, lanes 12,128, loop engine 14,018, registers 4,299. That is 369 cells more than release 1.2, whose RTL lacked the OP bits of the queue's command entries and the wider drop test of the loop engine. Where synthesis put the difference was not traced. Two area reworks were made, and then the lanes' unused second accumulator bank was removed (1,201 cells). The second rework kept each field of a slot's state once, found the one chip change of each word instead of every lane position, moved the coefficient sets into loop state RAM rows and worked the loop engine's queue entries in place. Further steps that were seen but not made: the loop engine's multiplier, CORDIC and divider could share one iterative adder, the correlator's 213-bit queue register could go if the lanes held their integration until it is taken, and the registers unit copies a command that the loop engine could read from the staging registers. Together they are not expected to remove the remaining 9,000 cells.
-- The bank's layout holds 49,346 standard cells against 39,026 at synthesis, 7,505 of them hold repair cells. The flow's KLayout DRC and LVS were not run. The APB read path from the loop state RAM to prdata has the least setup slack (+1.123 ns at the slow corner), and the code word path from the front end into the lanes the least hold slack (+0.082 ns at the fast corner).
+- The bank's layout holds 49,607 standard cells against 39,395 at synthesis, 7,368 of them hold repair cells. The flow's KLayout DRC and LVS were not run. The APB read path from the loop state RAM to prdata has the least setup slack (+0.997 ns at the slow corner). The least hold slack is the removal check from the reset synchronizer to a write data flop of the block buffer (+0.086 ns at the fast corner), and the least among flop-to-flop paths is +0.092 ns, from a CMD_FRAC staging flop to its command copy in the registers unit.
 - The performance runs of the tracking bank miss two of their five figures with the example sets (`make accept-trk`): the steady-state carrier phase error is 18.85 deg against 10 deg and the code error 0.0633 chip against 0.05 chip, with 3 of 24 trials not in TRACK within 1.5 s, and TRACK is left in 5 of 20 dynamics trials. The pull-in (95 of 100), fixed-point loss and loss-of-signal figures are met.
 - The 1 ms sets were retuned twice within the loop design formulas of doc/trk_design.rst section 7. The first sets had a four-quadrant FLL, which the navigation bit edges kick by about 13 Hz, and a third-order PLL and second-order FLL in PULL_IN, whose rate integrator winds up during pull-in and makes the tracking PLL slip after TRACK is entered. With them 79 of 100 pull-in trials reached TRACK within 500 ms (`make accept-trk-pullin` before its false-lock check) and the steady-state carrier error was 38.1 deg (`make accept-trk-steady`). The first retune made the FLL two-quadrant and varied the PLL and FLL bandwidths, on copies of the harness with the sets overridden. It brought pull-in to about 95% but left the steady-state carrier error near 38 deg, so it was not kept. The sets of section 7 are the second retune. The 20 ms sets were not changed and are not measured.
 - The 5 pull-in trials that fail are false locks about 500 Hz off the truth from handover errors above 210 Hz, where the two-quadrant FLL of 1 ms integrations has its limit of 250 Hz. The steady-state and dynamics misses come mostly from channels that leave TRACK for PULL_IN. At 35 dB-Hz and 1 ms the phase lock ratio of the lock detector is estimated at about 0.78 against COS_THR of 0.6, so noise or a transient after TRACK is entered can fail 50 consecutive tests, and the lock detector settings were not retuned.
@@ -247,4 +247,4 @@ Each line names an open item and its reason.
 - Several cover points of the bank are thin: c_reset_running has 1 hit, c_cmd_state 2, and c_tic_arm_at_copy and c_tic_skipped rest on timing sweeps of trk_cov_tic alone, so a retimed RTL can lose them (the target then fails). The checker cover c_saturate of the lane accumulators (the early in-phase sum at its limit) is never hit, because it needs the early replica held on the code edge, and it is listed but not judged. Two coverage exclusions rest on reasoning, not proof: the two LOAD counters held at their maximum. The divider's zero divisor is the one branch left unreached.
 - The gate-level test of the bank keeps its channel in PULL_IN over 13 ms at one sample per cycle. TRACK, LOST, commands other than START, windows, writes under traffic, overrun and a full FIFO are not run on the netlist. `make synth-trk` fails on its cell limit after it has written the netlist, and `make gl-trk` then simulates that netlist all the same.
 - The tracking model prints a warning when a sample and a CMD write land in the same cycle, because the testbench passes the count of the last sample before that cycle (interface datasheet 5.5) while the model has already taken that cycle's sample. The results are unaffected.
-- `.ci/run` on a clean clone with an empty HOME passed in 54 minutes on 8 cores, with two layouts running beside it: lint, elab, all 75 registered tests, coverage and formal of both blocks, and the tracking bank's mutants (28 of 30 killed, 2 proved). That is over the half hour that CI aims at. The acquisition engine's mutant rows run outside CI (`make mutants-acq`), because the engine's RTL has not changed since release 1.0, and they were not run for this release. The time of `make ci` on idle cores was not measured.
+- `.ci/run` on a clean clone with an empty HOME passed in 44 minutes on 8 cores, with a layout running beside it: lint, elab, all 76 registered tests, coverage and formal of both blocks, and the tracking bank's mutants (29 of 31 killed, 2 proved). That is over the half hour that CI aims at. The acquisition engine's mutant rows run outside CI (`make mutants-acq`), because the engine's RTL has not changed since release 1.0, and they were not run for this release. The time of `make ci` on idle cores was not measured.
