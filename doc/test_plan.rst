@@ -1504,7 +1504,7 @@ induction step, because their base-case traces are longer than the depth.
 8.7 Gate-level tests
 --------------------
 
-The netlist of ``make synth-trk`` (39,026 standard cells and five
+The netlist of ``make synth-trk`` (39,395 standard cells and five
 RM_IHPSG13_1P_256x64_c2_bm_bist macros) is simulated in Icarus Verilog 13
 with the standard-cell and SRAM macro models of the PDK. As for ga_acq
 (3.7), the models are read without their specify blocks, so the tests
