@@ -69,7 +69,7 @@ This is release 1.3. It holds the acquisition engine, whose RTL is unchanged sin
 | `make accept-sweep` | model-level disagreement of coarser replay tables and code spectra |
 | `make accept-trk` | the five performance runs of the tracking bank model in turn (`accept-trk-pullin`, `accept-trk-steady`, `accept-trk-loss`, `accept-trk-dyn`, `accept-trk-lost`), each in 3 processes |
 | `make coverage` | line and branch coverage of each block's RTL over its top-level tests, and the cover points (`make coverage-acq`, `make coverage-trk`) |
-| `make formal` | SymbiYosys proofs of the acquisition engine (FFT bank exclusivity at reduced transform sizes, and job order, counts and abort bound of the registers and sequencer at reduced queue and FIFO depths) and of the tracking bank (`make formal-trk-buf`: block buffer halves and one user per RAM port; `make formal-trk-flow`: one report per integration and the update rule) |
+| `make formal` | SymbiYosys proofs of the acquisition engine (FFT bank exclusivity at reduced transform sizes, and job order, counts and abort bound of the registers and sequencer at reduced queue and FIFO depths) and of the tracking bank (`make formal-trk-buf`: block buffer halves and one user per RAM port; `make formal-trk-flow`: one report per integration, the drop of command entries out of their command's state, and the update rule) |
 | `make mutants` | the rows of dv/mutants/mutants.tsv (`make mutants-acq`) and dv/mutants/mutants_trk.tsv (`make mutants-trk`), deliberate test bugs each planted in a copy of the RTL, run against their tests or proved equivalent (eqy, or a SymbiYosys miter) |
 | `make synth` | OpenROAD flow synthesis on IHP SG13G2 of both blocks (`make synth-acq`, `make synth-trk`), cells per unit and slow-corner timing of each netlist |
 | `make pnr` | OpenROAD flow layout of each whole block on IHP SG13G2 (`make pnr-acq` with syn/config.mk, `make pnr-trk` with syn/trk/config.mk, both under 40,000 cells, so neither is split), then syn/check_pnr on the final reports: routing, router DRC, and setup and hold slack at the slow and fast corners, with the count of hold repair cells |
@@ -171,6 +171,7 @@ Measured results of the bank, each with the make target that measured it:
 | block buffer never writes the half being read, and flags an overrun instead | proved by k-induction (depth 4) at 4 channels with blocks of 1 and 4 words and at 48 channels and 128 words, whole bank with free ports | SymbiYosys proof at reduced size | `make formal-trk-buf` |
 | one user of each of the five RAM ports in any cycle | proved by k-induction (depth 4) at the same sizes | SymbiYosys proof at reduced size | `make formal-trk-buf` |
 | every integration handed to the loop engine yields exactly one report, in order, or a counted drop | proved by k-induction (depth 10) at 4 channels and report FIFO depths 4 and 64, loop engine and registers with a free correlator | SymbiYosys proof at reduced size | `make formal-trk-flow` |
+| a START_DONE, STOP_DONE or LATE whose channel is not in its command's state is dropped at once, with no status change, report or error | proved by k-induction (depth 10) at 4 channels and report FIFO depths 4 and 64, loop engine and registers with a free correlator | SymbiYosys proof at reduced size | `make formal-trk-flow` |
 | update rule: no control row read of a channel with an integration offered or under update | proved by k-induction (depth 8) at 4 channels, loop engine with free neighbours | SymbiYosys proof at reduced size | `make formal-trk-flow` |
 | synthesized netlist started from X | pready and irq low in reset, pready, pslverr and irq known in every cycle after the release, ID read in the first cycle allowed, every register at its header reset value | every control output known after reset | `make test-gl_trk_reset_x` |
 | layout: die and core area | 1.984 mm2 (2,480 x 800 um) and 1.845 mm2 | | `make pnr-trk` |
