@@ -93,6 +93,7 @@ module ga_trk_loop #(
   wire        nx_track;
   wire [ 3:0] pend_sets;
   wire        cmd_start;
+  wire        cmd_hold;
   wire [ 1:0] eng_kind;
   wire        eng_cmd;
   wire        int_hold;
@@ -170,6 +171,7 @@ module ga_trk_loop #(
       .loop_cmd_ready(loop_cmd_ready),
       .regs_cmd_op   (regs_cmd_op),
       .regs_cmd_chan (regs_cmd_chan),
+      .cmd_hold      (cmd_hold),
       .loop_err_valid(loop_err_valid),
       .loop_err_code (loop_err_code),
       .loop_err_chan (loop_err_chan),
@@ -239,6 +241,9 @@ module ga_trk_loop #(
       .loop_ctl_ram_wdata(loop_ctl_ram_wdata),
       .loop_ctl_ram_rdata(loop_ctl_ram_rdata),
       .regs_cmd_op       (regs_cmd_op),
+      .regs_cmd_chan     (regs_cmd_chan),
+      .cmd_start         (cmd_start),
+      .cmd_hold          (cmd_hold),
       .regs_cmd_sample   (regs_cmd_sample),
       .regs_cmd_frac     (regs_cmd_frac),
       .regs_cmd_g2       (regs_cmd_g2),

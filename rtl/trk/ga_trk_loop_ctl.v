@@ -19,6 +19,9 @@ module ga_trk_loop_ctl (
     output wire [63:0] loop_ctl_ram_wdata,
     input  wire [63:0] loop_ctl_ram_rdata,
     input  wire [ 1:0] regs_cmd_op,
+    input  wire [ 5:0] regs_cmd_chan,
+    input  wire        cmd_start,
+    output wire        cmd_hold,
     input  wire [47:0] regs_cmd_sample,
     input  wire [31:0] regs_cmd_frac,
     input  wire [ 9:0] regs_cmd_g2,
@@ -71,11 +74,18 @@ module ga_trk_loop_ctl (
   // ---------------------------------------------------------------------------
   // A channel is pending while the correlator offers one of its INT,
   // START_DONE, STOP_DONE or LATE entries, while one of its INTs is under
-  // update, or while one of its commands is with the engine.
+  // update, or while one of its commands is taken or with the engine.
+  // Once row 0 of a channel is granted, the slot holds the channel until
+  // its row 2 is granted, and a command of that channel waits, so a slot
+  // reads its three rows as one against every command.
   wire [CHAN_W-1:0] corr_chan = corr_ctl_addr[AW-1:2];
+  wire corr_rows_open = corr_ctl_req && (corr_ctl_addr[ROW_W-1:0] != 2'd0);
   wire corr_chan_pending = (eng_cmd && (eng_chan == corr_chan)) ||
+      (cmd_start && (regs_cmd_chan == corr_chan)) ||
       (corr_q_valid && (corr_q_type <= GA_TRK_Q_LATE) && (corr_q_chan == corr_chan)) ||
       (int_hold && (eng_chan == corr_chan));
+
+  assign cmd_hold = corr_rows_open && (regs_cmd_chan == corr_chan);
 
   wire corr_win = corr_ctl_req & ~corr_chan_pending;
 

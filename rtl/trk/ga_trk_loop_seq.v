@@ -21,6 +21,7 @@ module ga_trk_loop_seq #(
     output wire         loop_cmd_ready,
     input  wire [  1:0] regs_cmd_op,
     input  wire [  5:0] regs_cmd_chan,
+    input  wire         cmd_hold,
     output wire         loop_err_valid,
     output wire [  1:0] loop_err_code,
     output wire [  5:0] loop_err_chan,
@@ -177,7 +178,11 @@ module ga_trk_loop_seq #(
        (eng_state_q == ENG_INT_SPACE) || (eng_state_q == ENG_WRITE) ||
        (eng_state_q == ENG_REPORT));
 
-  assign cmd_start = regs_cmd_valid & eng_idle & ~ovr_req_q & ~bank_clear & seq_go;
+  // A command whose channel's control rows the correlator is reading waits
+  // for the last of them, and the idle engine waits with it (4.1).
+  wire cmd_ask = regs_cmd_valid & eng_idle & ~ovr_req_q & ~bank_clear & seq_go;
+
+  assign cmd_start = cmd_ask & ~cmd_hold;
 
   always @(*) begin
     if (eng_idle) begin
@@ -359,7 +364,7 @@ module ga_trk_loop_seq #(
   wire head_start_entry = (head_type == GA_TRK_Q_START_DONE) ||
       ((head_type == GA_TRK_Q_LATE) && (corr_q_data[GA_TRK_QD_OP+:GA_TRK_OP_W] == GA_TRK_OP_START));
   wire head_run_entry = (head_type <= GA_TRK_Q_LATE) && !head_start_entry;
-  wire idle_drop = eng_idle && !ovr_req_q && !cmd_start && seq_go &&
+  wire idle_drop = eng_idle && !ovr_req_q && !cmd_ask && seq_go &&
       ((head_start_entry && (sel_state != GA_TRK_ST_WAIT)) ||
        (head_run_entry && !running(
       sel_state
@@ -446,7 +451,7 @@ module ga_trk_loop_seq #(
             ctl_last   = 2'd2;
             eng_next   = ENG_WRITE;
           end
-        end else if (head_valid && seq_go && !idle_drop) begin
+        end else if (head_valid && seq_go && !cmd_ask && !idle_drop) begin
           chan_next  = head_chan;
           entry_next = 1'b1;
           cmd_next   = 1'b0;
