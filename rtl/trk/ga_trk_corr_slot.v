@@ -212,7 +212,11 @@ module ga_trk_corr_slot #(
   wire               snap_next;
 
   assign live = {{((1 << CW) - CHANNELS) {1'b0}}, loop_live};
-  assign ctl_req = ((sl_state == SL_SLOT) && live[chan]) || (sl_state == SL_CTL);
+  // Row 0 is asked for only while the channel is live, so a slot whose
+  // channel stops while the interlock holds it reads nothing. Rows 1 and 2
+  // follow row 0 of the same slot.
+  assign ctl_req = (((sl_state == SL_SLOT) || ((sl_state == SL_CTL) && (ctl_row == 2'd0))) &&
+      live[chan]) || ((sl_state == SL_CTL) && (ctl_row != 2'd0));
   assign ctl_fire = ctl_req && loop_ctl_gnt;
   assign write_back = (act == ACT_RUN) || (act == ACT_START);
   assign ram_read = (sl_state == SL_STATE);
@@ -360,7 +364,12 @@ module ga_trk_corr_slot #(
           end
         end
         SL_CTL: begin
-          if (loop_ctl_gnt) begin
+          if ((ctl_row == 2'd0) && !live[chan]) begin
+            sl_state <= last_chan ? SL_DONE : SL_SLOT;
+            if (!last_chan) begin
+              chan <= chan + 1'b1;
+            end
+          end else if (loop_ctl_gnt) begin
             ctl_row <= ctl_row + 1'b1;
             if (ctl_row == 2'd2) begin
               ctl_row  <= 2'd0;
