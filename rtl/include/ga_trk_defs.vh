@@ -55,7 +55,7 @@ localparam integer GA_TRK_UPD_W       = 8;
 // -----------------------------------------------------------------------------
 // Constants
 // -----------------------------------------------------------------------------
-localparam [31:0] GA_TRK_ID           = 32'h4754_0103;
+localparam [31:0] GA_TRK_ID           = 32'h4754_0104;
 localparam [31:0] GA_TRK_CODE_NOM     = 32'h1000_0000;
 localparam [31:0] GA_TRK_CODE_MIN     = 32'h0F00_0000;
 localparam [31:0] GA_TRK_CODE_MAX     = 32'h1100_0000;

@@ -48,7 +48,7 @@
 /* -----------------------------------------------------------------------------
  * Reset values
  * ----------------------------------------------------------------------------- */
-#define GA_TRK_ID_VALUE               0x47540103u
+#define GA_TRK_ID_VALUE               0x47540104u
 #define GA_TRK_CTRL_RESET             0x00000000u
 #define GA_TRK_STATUS_RESET           0x00000000u
 #define GA_TRK_IF_WORD_RESET          0x00000000u
@@ -85,7 +85,7 @@
 
 #define GA_TRK_ID_BLOCK               0x4754u
 #define GA_TRK_ID_MAJOR               1u
-#define GA_TRK_ID_MINOR               3u
+#define GA_TRK_ID_MINOR               4u
 
 /* -----------------------------------------------------------------------------
  * CTRL and STATUS fields
