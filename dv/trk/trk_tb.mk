@@ -9,7 +9,7 @@ TRK_TB_SRCS    := dv/tb/tb_apb_sva.sv dv/trk/tb/tb_trk_port_sva.sv dv/trk/tb/tb_
 TRK_TB_HDRS    := dv/trk/tb/tb_trk_env.svh dv/trk/tb/tb_trk_tests.svh dv/trk/tb/tb_trk_tests_err.svh \
                   dv/trk/tb/tb_trk_tests_traffic.svh dv/trk/tb/tb_trk_tests_perf.svh \
                   dv/trk/tb/tb_trk_tests_cov.svh dv/trk/tb/tb_trk_tests_mut.svh \
-                  dv/trk/tb/tb_trk_tests_gap.svh \
+                  dv/trk/tb/tb_trk_tests_gap.svh dv/trk/tb/tb_trk_tests_held.svh \
                   dv/trk/model/ga_trk_model_dpi.svh rtl/include/ga_trk_defs.vh
 TRK_TB_RTL     := $(filter %.v,$(shell cat $(TRK_TB_RTL_F)))
 TRK_TB_SVA     := $(wildcard dv/trk/sva/*.sv) $(TRK_FLOW_SVA)
@@ -178,6 +178,18 @@ test-trk_gap_stale_cmd: $(TRK_TB_BIN)
 
 test-trk_gap_ovr_write: $(TRK_TB_BIN)
 	$(call trk_tb_run,trk_gap_ovr_write,8807,87)
+
+# Slots held at the interlock while their channel changes
+TESTS += trk_gap_held_cmd trk_gap_held_tic
+
+.PHONY: test-trk_gap_held_cmd test-trk_gap_held_tic
+
+test-trk_gap_held_cmd: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_gap_held_cmd,8810,90)
+
+test-trk_gap_held_tic: $(TRK_TB_BIN)
+	$(call trk_tb_run,trk_gap_held_tic,8811,91)
+
 # Coverage tests
 TESTS += trk_cov_limits trk_cov_tic trk_cov_interlock trk_cov_ovr_read
 

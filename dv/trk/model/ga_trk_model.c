@@ -1866,7 +1866,10 @@ void trk_mdl_trace(trk_model *m, int chan, trk_trace_fn fn, void *ctx)
    point it hands over what the DUT did, every allowed placement of the write
    is replayed from the saved state, and one of them must match exactly.
    Commands in the window are replayed at their writes. A START within 200
-   cycles of an IF_WORD or COEF write is replayed with either value. */
+   cycles of an IF_WORD or COEF write is replayed with either value. A
+   marked CMD write is placed like a TIC_HI write, so a command whose sample
+   lies in the block that has just ended can be in time or too late
+   (interface datasheet 5.5). */
 enum { TIMED_NONE = 0, TIMED_UPDATE, TIMED_BLOCK };
 
 /* A COEF write is applied within 200 cycles, so within 200 samples at most */
@@ -2008,7 +2011,7 @@ static void timed_mark(trk_model *m, trk_timing *t, uint32_t addr, uint32_t data
     nb = cur - 1;
   t->next_block = nb;
 
-  if (addr == TRK_R_TIC_HI) {
+  if (addr == TRK_R_TIC_HI || addr == TRK_R_CMD) {
     t->kind       = TIMED_BLOCK;
     t->block_free = 0;
     if (last_count >= 0 && nb - 1 >= first) {
@@ -2052,7 +2055,7 @@ int trk_mdl_write(trk_model *m, uint32_t addr, uint32_t data, int64_t last_count
     e->addr  = a;
     e->data  = data;
     e->last  = last_count;
-    if (m->mark && !t->marked && timed_reg(a) && mapped(a)) {
+    if (m->mark && !t->marked && (m->mark == 2 ? a == TRK_R_CMD : timed_reg(a)) && mapped(a)) {
       m->mark = 0;
       timed_mark(m, t, a, data, last_count);
     }
@@ -2091,6 +2094,11 @@ void trk_mdl_save(trk_model *m)
 void trk_mdl_mark(trk_model *m)
 {
   m->mark = 1;
+}
+
+void trk_mdl_mark_cmd(trk_model *m)
+{
+  m->mark = 2;
 }
 
 void trk_mdl_near(trk_model *m)
@@ -2204,7 +2212,7 @@ static trk_model *replay(const trk_timing *t, long k, int block, int swap)
     const rec_event *e = &t->ev[i];
     if (!e->write) {
       trk_mdl_sample(r, e->fe_i, e->fe_q, e->count);
-    } else if (t->marked && e->addr == TRK_R_CMD) {
+    } else if (t->marked && e->addr == TRK_R_CMD && i != t->at) {
       replay_cmd(r, t, e, i, swap);
     } else if (!t->marked || i != t->at) {
       write_reg(r, e->addr, e->data, -1);

@@ -104,9 +104,11 @@ uint64_t   trk_mdl_written(trk_model *m);
 uint32_t   trk_mdl_window(trk_model *m, int chan, int word);
 
 /* Register writes while channels run: save at a quiet point, mark the write
-   under test, hand over what the DUT did by the next quiet point, resolve. */
+   under test, hand over what the DUT did by the next quiet point, resolve.
+   trk_mdl_mark_cmd marks the next CMD write instead. */
 void        trk_mdl_save(trk_model *m);
 void        trk_mdl_mark(trk_model *m);
+void        trk_mdl_mark_cmd(trk_model *m);
 void        trk_mdl_near(trk_model *m);
 void        trk_mdl_seen_words(trk_model *m, int chan, uint32_t carr, uint32_t code);
 void        trk_mdl_seen_report(trk_model *m, uint64_t report_word);

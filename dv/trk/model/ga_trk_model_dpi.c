@@ -177,6 +177,11 @@ void trk_model_mark(void *m)
   trk_mdl_mark((trk_model *)m);
 }
 
+void trk_model_mark_cmd(void *m)
+{
+  trk_mdl_mark_cmd((trk_model *)m);
+}
+
 void trk_model_near(void *m)
 {
   trk_mdl_near((trk_model *)m);

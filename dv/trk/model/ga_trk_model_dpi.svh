@@ -58,6 +58,10 @@ import "DPI-C" function int     trk_model_words_pop(input chandle m, output int 
 // matches, and returns the number of matches.
 import "DPI-C" function void    trk_model_save(input chandle m);
 import "DPI-C" function void    trk_model_mark(input chandle m);
+// The next CMD write is the one under test instead. It is placed at the write
+// and, if at most one sample of the next block came before it, also before
+// the last complete block, so a START with its sample there is in time or too late.
+import "DPI-C" function void    trk_model_mark_cmd(input chandle m);
 // The next CMD write is within 200 cycles of the marked write, so a START it
 // issues may see the marked IF_WORD or COEF value or the one before it.
 import "DPI-C" function void    trk_model_near(input chandle m);

@@ -690,6 +690,159 @@ static void test_stale_late(void)
 }
 
 /* =============================================================================
+ * A START written just after the block that holds its sample
+ * ============================================================================= */
+/* Channel 6 on set 3 goes LOST (WEAK) at its third integration, in the last
+   word of block 26. A second START has its sample in block 27 and is
+   written after that block's last sample, so it is in time or too late.
+   Runs that write it one sample earlier, or at the same point unmarked,
+   give the two outcomes, and the marked write must resolve to the one that
+   is handed over, and to neither if one prompt report differs. Once two
+   samples of block 28 have come before the write, only the late placement
+   is tried. */
+#define HELD_BLOCKS 45
+#define HELD_BASE   7000u
+#define HELD_S0     6183
+#define HELD_SAVE   (21 * 2048)
+#define HELD_START  (27 * 2048 + 1439)
+#define HELD_AT     (28 * 2048 - 1)
+
+static uint8_t held_smp[HELD_BLOCKS * 2048];
+
+static void held_feed(trk_model *m, long from, long to)
+{
+  long i;
+  for (i = from; i < to; i++)
+    trk_mdl_sample(m, held_smp[i] >> 2, held_smp[i] & 3, HELD_BASE + (uint64_t)i);
+}
+
+/* The second START is written after sample index at. */
+static trk_model *held_run(long at, int marked)
+{
+  trk_model  *m    = trk_mdl_new(1);
+  coef_values weak = frozen;
+  uint32_t    carr, code;
+  uint64_t    r;
+  int         chan;
+
+  weak.lost_n  = 3;
+  weak.pwr_thr = 65535;
+  coef_write(m, 0, &pull_1ms);
+  coef_write(m, 1, &track_1ms);
+  coef_write(m, 3, &weak);
+  wr(m, 0x00C, if_word());
+  wr(m, 0x004, 1);
+  start_cmd(m, 6, HELD_BASE + HELD_S0, if_word(), 0x10000000u, 0,
+            param_word(trk_g2_for_prn(5), 0, 0, 3, 3));
+  held_feed(m, 0, HELD_SAVE);
+  while (trk_mdl_report_pop(m, &r))
+    ;
+  while (trk_mdl_words_pop(m, &chan, &carr, &code))
+    ;
+
+  if (marked) {
+    trk_mdl_save(m);
+    trk_mdl_mark_cmd(m);
+  }
+  wr(m, 0x080, HELD_BASE + HELD_START);
+  wr(m, 0x084, 0);
+  wr(m, 0x088, if_word() + (uint32_t)llround(2500.0 / TRK_FS_HZ * TWO_32));
+  wr(m, 0x08C, 0x10000000u);
+  wr(m, 0x090, 0);
+  wr(m, 0x094, param_word(trk_g2_for_prn(5), 0, 0, 0, 1));
+  held_feed(m, HELD_SAVE, at + 1);
+  trk_mdl_write(m, 0x098, 1u | 6u << 8, (int64_t)HELD_BASE + at);
+  held_feed(m, at + 1, HELD_BLOCKS * 2048);
+  return m;
+}
+
+/* What ref made after its save point goes to m as the DUT's output. With
+   flip set, the last prompt report of channel 6 gets a different IP. */
+static int held_hand_over(trk_model *m, trk_model *ref, int flip)
+{
+  uint64_t r, rep[256];
+  uint32_t carr, code;
+  int      chan, c, n = 0, last = -1, prompts = 0;
+
+  while (trk_mdl_words_pop(ref, &chan, &carr, &code))
+    trk_mdl_seen_words(m, chan, carr, code);
+  while (n < 256 && trk_mdl_report_pop(ref, &r)) {
+    if (((r >> 52) & 1u) && (r >> 58) == 6u) {
+      last = n;
+      prompts++;
+    }
+    rep[n++] = r;
+  }
+  if (flip && last >= 0)
+    rep[last] ^= 1u;
+  for (c = 0; c < n; c++)
+    trk_mdl_seen_report(m, rep[c]);
+  for (c = 0; c < TRK_CHANNELS; c++)
+    trk_mdl_seen_status(m, c, trk_mdl_status(ref, c));
+  trk_mdl_seen_status(m, -1, trk_mdl_cmd_err(ref));
+  trk_mdl_seen_set(m, trk_mdl_seq(ref), trk_mdl_written(ref));
+  return prompts;
+}
+
+static void test_held_start(void)
+{
+  trk_model *ref, *m;
+  int        tried, matched, prompts;
+  long       i;
+
+  for (i = 0; i < HELD_BLOCKS * 2048; i++)
+    held_smp[i] = (uint8_t)(rnd32() & 15u);
+
+  /* in time */
+  ref = held_run(HELD_AT - 1, 0);
+  CHECK(trk_mdl_status(ref, 6) == TRK_ST_PULL_IN, "START before the last sample: status %x",
+        trk_mdl_status(ref, 6));
+  m       = held_run(HELD_AT, 1);
+  prompts = held_hand_over(m, ref, 0);
+  trk_mdl_resolve(m, &tried, &matched);
+  CHECK(prompts >= 3 && tried == 2 && matched == 1 && trk_mdl_status(m, 6) == TRK_ST_PULL_IN,
+        "in time: %d prompt reports, %d of %d placements match, status %x: %s", prompts, matched,
+        tried, trk_mdl_status(m, 6), trk_mdl_timing_note(m));
+  trk_mdl_free(m);
+
+  /* one prompt report of the in-time run changed */
+  trk_mdl_free(ref);
+  ref = held_run(HELD_AT - 1, 0);
+  m   = held_run(HELD_AT, 1);
+  held_hand_over(m, ref, 1);
+  trk_mdl_resolve(m, &tried, &matched);
+  CHECK(tried == 2 && matched == 0, "changed report: %d of %d placements match", matched, tried);
+  trk_mdl_free(m);
+
+  /* samples of block 28 before the write leave only the late placement */
+  trk_mdl_free(ref);
+  ref = held_run(HELD_AT - 1, 0);
+  m   = held_run(HELD_AT + 2, 1);
+  held_hand_over(m, ref, 0);
+  trk_mdl_resolve(m, &tried, &matched);
+  CHECK(tried == 1 && matched == 0, "write after block 28 began: %d of %d placements match",
+        matched, tried);
+  trk_mdl_free(m);
+  trk_mdl_free(ref);
+
+  /* too late */
+  ref = held_run(HELD_AT, 0);
+  CHECK(trk_mdl_status(ref, 6) == (TRK_ST_IDLE | TRK_RS_LATE << 4) &&
+            (trk_mdl_cmd_err(ref) & 0x3f0fu) == (8u | 6u << 8),
+        "START after the last sample: status %x, CMD_ERR %x", trk_mdl_status(ref, 6),
+        trk_mdl_cmd_err(ref));
+  m = held_run(HELD_AT, 1);
+  held_hand_over(m, ref, 0);
+  trk_mdl_resolve(m, &tried, &matched);
+  CHECK(tried == 2 && matched == 1 && trk_mdl_status(m, 6) == (TRK_ST_IDLE | TRK_RS_LATE << 4),
+        "too late: %d of %d placements match, status %x: %s", matched, tried,
+        trk_mdl_status(m, 6), trk_mdl_timing_note(m));
+  trk_mdl_free(m);
+  trk_mdl_free(ref);
+  printf("held START: a marked CMD write resolved to in time or too late\n");
+}
+
+/* =============================================================================
  * CONFIG at its sample, snapshot at the start sample, STOP
  * ============================================================================= */
 typedef struct {
@@ -1311,6 +1464,7 @@ int main(int argc, char **argv)
   test_nco_bank();
   test_commands();
   test_stale_late();
+  test_held_start();
   test_config();
   test_loop_engine();
   test_siggen();

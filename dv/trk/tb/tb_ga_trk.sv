@@ -86,9 +86,10 @@ module tb_ga_trk;
   `include "tb_trk_tests_cov.svh"
   `include "tb_trk_tests_mut.svh"
   `include "tb_trk_tests_gap.svh"
+  `include "tb_trk_tests_held.svh"
 
   initial begin
-    trk_tests_gap tests;
+    trk_tests_held tests;
     start_test("trk_single");
     tests = new();
     tests.reset_dut(6);
