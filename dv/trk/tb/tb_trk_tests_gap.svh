@@ -46,9 +46,9 @@ always @(negedge clk) begin
   end else coef_wait_run = 0;
 end
 
-// Queue entries the loop engine takes, the correlator's control row reads and
-// the command takes, by the names of the unit handshakes (design
-// specification 9.1), sampled in the middle of the cycle
+// Queue entries the loop engine takes, the correlator's control row reads,
+// its row 0 requests and the command takes, by the names of the unit
+// handshakes (design specification 9.1), sampled in the middle of the cycle
 typedef struct {
   longint at;
   int     block;
@@ -56,13 +56,22 @@ typedef struct {
   int     chan;
 } q_take_t;
 
-q_take_t q_takes[$];
-bit      q_log = 1'b0;
-int      handovers = 0;
-longint  handover_at = -1;
-longint  ctl_read_at[GA_TRK_CHANNELS];
-longint  cmd_take_at = -1;
-int      cmd_take_chan = -1;
+typedef struct {
+  longint at;
+  int     block;
+  int     chan;
+  bit     gnt;
+  bit     live;
+} row0_ask_t;
+
+q_take_t   q_takes[$];
+row0_ask_t row0_asks[$];
+bit        q_log = 1'b0;
+int        handovers = 0;
+longint    handover_at = -1;
+longint    ctl_read_at[GA_TRK_CHANNELS];
+longint    cmd_take_at = -1;
+int        cmd_take_chan = -1;
 
 always @(negedge clk) begin
   if (mon_on) begin
@@ -72,6 +81,9 @@ always @(negedge clk) begin
     end
     if (q_log && u_dut.corr_q_valid && u_dut.loop_q_ready)
       q_takes.push_back('{cycle, handovers, int'(u_dut.corr_q_type), int'(u_dut.corr_q_chan)});
+    if (q_log && u_dut.corr_ctl_req && u_dut.corr_ctl_addr[1:0] == 2'd0)
+      row0_asks.push_back('{cycle, handovers, int'(u_dut.corr_ctl_addr[7:2]), u_dut.loop_ctl_gnt,
+                            u_dut.u_loop.loop_live[u_dut.corr_ctl_addr[7:2]]});
     if (u_dut.corr_ctl_req && u_dut.loop_ctl_gnt) ctl_read_at[u_dut.corr_ctl_addr[7:2]] = cycle;
     if (u_dut.regs_cmd_valid && u_dut.loop_cmd_ready) begin
       cmd_take_at   = cycle;
@@ -968,8 +980,8 @@ class trk_tests_gap extends trk_tests_mut;
   endtask
 
   // ---------------------------------------------------------------------------
-  // trk_gap_lost_cmd: a STOP_DONE and a LATE behind the INT that makes their
-  // channel LOST
+  // trk_gap_lost_cmd: a STOP_DONE behind the INT that makes its channel LOST,
+  // and a late command whose next slot is held by that INT
   // ---------------------------------------------------------------------------
   // Set 3 is the 1 ms tracking example set with LOST_N 3 and PWR_THR 65,535,
   // so the power test fails on every integration and the third one makes the
@@ -994,18 +1006,20 @@ class trk_tests_gap extends trk_tests_mut;
   // is given it before the held INT in the same way. The last sample of
   // block b + 1 is held until the INT, block b's last entry, is taken at
   // step 2 of its update, so block b + 1 reaches the channel's slot while
-  // the update still runs, finds the command too late and queues a LATE
-  // right behind the INT.
+  // the update still runs. The interlock holds the slot's row 0 request
+  // until the update has made the channel LOST, and the slot then reads
+  // nothing (design 3.1), so no LATE is queued although the command is too
+  // late for block b + 1. Every round must show that held request.
   // verilog_format: off
   localparam integer LOST_N_TEST = 3;
   localparam integer LATE_FILL   = 20;
   localparam integer STOP_ROUNDS = 3;  // rounds with the STOP after the epoch
-  localparam integer LATE_TRIES  = 4;
+  localparam integer LATE_ROUNDS = 4;
   localparam integer POLL_LIMIT  = 20000;
   // verilog_format: on
 
   int stop_reached = 0;
-  int late_reached = 0;
+  int held_reached = 0;
 
   // Sample at which the correlator finds the first epoch after a snapshot at
   // tic, from the lane positions of every word on with the snapshot's code
@@ -1044,6 +1058,39 @@ class trk_tests_gap extends trk_tests_mut;
                               got[i].kind == GA_TRK_Q_LATE ? "LATE" : "OTHER",
                               got[i].at, got[i].block)};
     return text;
+  endfunction
+
+  // First cycle of block, after cycle after, in which row 0 of chan was
+  // asked for and refused with the channel live, or -1
+  function longint row0_held_at(int chan, int block, longint after);
+    foreach (row0_asks[i])
+      if (row0_asks[i].chan == chan && row0_asks[i].block == block && row0_asks[i].at > after &&
+          row0_asks[i].live && !row0_asks[i].gnt)
+        return row0_asks[i].at;
+    return -1;
+  endfunction
+
+  // Grant of row 0 of chan in block, or -1
+  function longint row0_gnt_at(int chan, int block);
+    foreach (row0_asks[i])
+      if (row0_asks[i].chan == chan && row0_asks[i].block == block && row0_asks[i].gnt)
+        return row0_asks[i].at;
+    return -1;
+  endfunction
+
+  // First cycle without the row 0 request of chan in block, or -1 if it
+  // was granted or never made
+  function longint row0_gave_up_at(int chan, int block);
+    longint last = -1;
+    if (row0_gnt_at(chan, block) >= 0) return -1;
+    foreach (row0_asks[i])
+      if (row0_asks[i].chan == chan && row0_asks[i].block == block) last = row0_asks[i].at;
+    return last < 0 ? -1 : last + 1;
+  endfunction
+
+  function bit has_late(q_take_t got[$]);
+    foreach (got[i]) if (got[i].kind == GA_TRK_Q_LATE) return 1'b1;
+    return 1'b0;
   endfunction
 
   // The model's reports of chan made so far: the prompt report of the third
@@ -1140,6 +1187,7 @@ class trk_tests_gap extends trk_tests_mut;
     service_reports = 1'b0;
     service_sets = 1'b0;
     q_takes.delete();
+    row0_asks.delete();
     q_log = 1'b1;
     states = rpt_state_count[chan];
     trk_model_overrun_hold(model);
@@ -1208,6 +1256,8 @@ class trk_tests_gap extends trk_tests_mut;
     int              states;
     int              waited;
     int              at_int;
+    longint          t_int;
+    longint          held_at;
     bit              err;
     cmd_t            c;
     cmd_t            late;
@@ -1245,6 +1295,7 @@ class trk_tests_gap extends trk_tests_mut;
     service_reports = 1'b0;
     service_sets = 1'b0;
     q_takes.delete();
+    row0_asks.delete();
     q_log = 1'b1;
     states = rpt_state_count[chan];
     trk_model_overrun_hold(model);
@@ -1293,16 +1344,17 @@ class trk_tests_gap extends trk_tests_mut;
     service_sets = 1'b1;
     run_samples(3 * GA_TRK_BLOCK_SMP);
     q_log = 1'b0;
+
+    // the slot of block b + 1 held by the INT, then nothing queued
     chan_takes(chan, got);
+    t_int = take_of(chan, GA_TRK_Q_INT, ho_n);
+    held_at = row0_held_at(chan, ho_n + 1, t_int);
+    note($sformatf("%s: INT at %0d, row 0 asked at %0d, granted at %0d, given up at %0d", tag,
+                   t_int, held_at, row0_gnt_at(chan, ho_n + 1), row0_gave_up_at(chan, ho_n + 1)));
     note({tag, ": queue entries of the channel", takes_text(got)});
-    foreach (q_takes[i])
-      if (q_takes[i].chan == chan && q_takes[i].kind == GA_TRK_Q_INT) begin
-        if (q_takes[i].block == ho_n && i + 1 < q_takes.size() && q_takes[i+1].chan == chan &&
-            q_takes[i+1].kind == GA_TRK_Q_LATE && q_takes[i+1].block == ho_n + 1)
-          late_reached++;
-        else note({tag, ": no LATE right behind the INT, the case was not reached"});
-        break;
-      end
+    if (t_int >= 0 && held_at >= 0) held_reached++;
+    else tb_error({tag, ": block b + 1 did not ask for row 0 while the INT was under update"});
+    check(!has_late(got), {tag, ": a LATE of the channel was queued"});
 
     // LOST (WEAK) with the command dropped: no state report, no error
     checkpoint(tag);
@@ -1321,7 +1373,6 @@ class trk_tests_gap extends trk_tests_mut;
 
   task test_gap_lost_cmd();
     coef_t k;
-    int    tries = 0;
 
     cycle_limit = 12_000_000;
     bring_up(-1);
@@ -1342,18 +1393,17 @@ class trk_tests_gap extends trk_tests_mut;
     lost_stop_case(2, rng.range(0, 47), 0);
     lost_stop_case(3, rng.range(0, 47), rng.range(4, 40));
 
-    // a late STOP and a late CONFIG
-    while (tries < 2 || (late_reached < 2 && tries < LATE_TRIES)) begin
-      lost_late_case(tries, tries % 2 ? 47 : rng.range(LATE_FILL, 46),
-                     tries % 2 ? GA_TRK_OP_CONFIG : GA_TRK_OP_STOP);
-      tries++;
-    end
+    // a late STOP and a late CONFIG, twice each
+    for (int round = 0; round < LATE_ROUNDS; round++)
+      lost_late_case(round, round % 2 ? 47 : rng.range(LATE_FILL, 46),
+                     round % 2 ? GA_TRK_OP_CONFIG : GA_TRK_OP_STOP);
 
-    note($sformatf("STOP_DONE behind the INT in %0d of %0d rounds, LATE behind it in %0d of %0d",
-                   stop_reached, STOP_ROUNDS, late_reached, tries));
+    note($sformatf("STOP_DONE behind the INT in %0d of %0d rounds, next slot held in %0d of %0d",
+                   stop_reached, STOP_ROUNDS, held_reached, LATE_ROUNDS));
     check_eq("c_trk_stop_done_lost: rounds with a STOP_DONE behind the INT", stop_reached,
              STOP_ROUNDS);
-    check(late_reached > 0, "c_trk_late_lost: no LATE behind the INT that made its channel LOST");
+    check_eq("c_trk_held_lost: rounds with the next slot held by the INT", held_reached,
+             LATE_ROUNDS);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1712,16 +1762,16 @@ class trk_tests_gap extends trk_tests_mut;
 
 
   // ---------------------------------------------------------------------------
-  // trk_gap_stale_cmd: a START taken between the INT that makes its channel
-  // LOST and the STOP_DONE or LATE of the command that the LOST dropped
+  // trk_gap_stale_cmd: a START taken just after the INT that makes its
+  // channel LOST with a command outstanding
   // ---------------------------------------------------------------------------
   // Channel 24 runs on set 3 of trk_gap_lost_cmd, so its third integration
-  // makes it LOST (WEAK) with a STOP or CONFIG outstanding. The entry of
-  // that command is still behind the INT when a staged START is written,
-  // and the write is swept over a range of cycles. A START taken before the
-  // INT is refused (OUTSTANDING). One taken after the INT finds the channel
-  // LOST and puts it in WAIT, and the old command's entry must then be
-  // dropped, so the START acts at its sample (design 4.7).
+  // makes it LOST (WEAK) with a STOP or CONFIG outstanding. A staged START
+  // is written at points swept over that INT. A START taken before the INT
+  // is refused (OUTSTANDING). One taken after it finds the channel LOST and
+  // puts it in WAIT, and must then act at its sample. In cases 1 and 2 the
+  // STOP_DONE of the old command is still behind the INT and must be
+  // dropped (design 4.7).
   //
   // Case 1: the STOP three samples after the third epoch, in its block,
   // with the epoch near word 81 as in the reported failure. The INT is
@@ -1731,12 +1781,12 @@ class trk_tests_gap extends trk_tests_mut;
   // 10, so the STOP_DONE is queued at the end of the slot, about 110
   // cycles after the INT is taken.
   // Case 3: a STOP or CONFIG too late for the next block, taken before the
-  // INT as in trk_gap_lost_cmd, so the next block queues a LATE behind it.
-  // From the read R of the channel's rows for block b, the INT is taken at
-  // about R + 145, the rows are read for block b + 1 at about R + 215 and
-  // the LATE starts a few cycles later. A START written before that read
-  // holds it up, so no LATE is queued, and the window of a START between
-  // the INT and the LATE is only a few cycles wide.
+  // INT as in trk_gap_lost_cmd. From the read R of the channel's rows for
+  // block b, the INT is taken at about R + 145. The slot of block b + 1
+  // asks for row 0 at about R + 204, is held by the update and gives up at
+  // about R + 213 once the channel is LOST, so no LATE may be queued. A
+  // START written during the update is taken when it ends, at about
+  // R + 233, after the slot has given up.
   //
   // Samples come at one per cycle, except while the fillers of case 3 run.
   // The model holds the INT's block. The engine takes a command before its
@@ -1747,23 +1797,25 @@ class trk_tests_gap extends trk_tests_mut;
   localparam integer STALE_CHAN    = 24;
   localparam integer STALE_D_MAX   = 400;
   localparam integer OUT_REFUSED   = 0;  // taken before the INT, OUTSTANDING
-  localparam integer OUT_NONE      = 1;  // taken before block b + 1 read the rows, no LATE
-  localparam integer OUT_BETWEEN   = 2;  // taken between the INT and the command's entry
-  localparam integer OUT_AFTER     = 3;  // taken after the command's entry
+  localparam integer OUT_HELD      = 1;  // taken before the held slot of block b + 1 gave up
+  localparam integer OUT_BETWEEN   = 2;  // taken between the INT and the STOP_DONE
+  localparam integer OUT_AFTER     = 3;  // taken after the STOP_DONE
+  localparam integer OUT_GAVE_UP   = 4;  // taken after the held slot of block b + 1 gave up
   localparam int     STALE_D1[12]  = '{95, 115, 128, 136, 142, 150, 165, 180, 190, 205, 230, 300};
   localparam int     STALE_D2[12]  = '{20, 45, 60, 70, 80, 100, 120, 140, 160, 170, 190, 240};
-  localparam int     STALE_D3[9]   = '{110, 200, 212, 215, 218, 221, 224, 228, 240};
+  localparam int     STALE_D3[9]   = '{110, 150, 190, 205, 210, 215, 225, 235, 260};
   // verilog_format: on
 
-  int stale_out[4][4];
+  int stale_out[4][5];
   int stale_held = -1;
 
   function string outcome_name(int outcome);
     case (outcome)
       OUT_REFUSED: return "refused";
-      OUT_NONE:    return "no entry";
+      OUT_HELD:    return "slot held";
       OUT_BETWEEN: return "between";
-      default:     return "after";
+      OUT_AFTER:   return "after";
+      default:     return "slot gave up";
     endcase
   endfunction
 
@@ -1935,6 +1987,7 @@ class trk_tests_gap extends trk_tests_mut;
     service_reports = 1'b0;
     service_sets = 1'b0;
     q_takes.delete();
+    row0_asks.delete();
     q_log = 1'b1;
     states = rpt_state_count[chan];
     stale_held = -1;
@@ -1987,7 +2040,8 @@ class trk_tests_gap extends trk_tests_mut;
     longint          read_at;
     longint          take;
     longint          t_int;
-    longint          t_late;
+    longint          held_at;
+    longint          gave_up;
     int              ho_n;
     int              states;
     int              outcome;
@@ -2033,6 +2087,7 @@ class trk_tests_gap extends trk_tests_mut;
     service_reports = 1'b0;
     service_sets = 1'b0;
     q_takes.delete();
+    row0_asks.delete();
     q_log = 1'b1;
     states = rpt_state_count[chan];
     stale_held = -1;
@@ -2085,20 +2140,24 @@ class trk_tests_gap extends trk_tests_mut;
       chan_expect({tag, " START taken"}, chan, status_word(GA_TRK_ST_WAIT, GA_TRK_RS_NONE, 1'b1));
     run_samples(2 * GA_TRK_BLOCK_SMP);
 
+    // the INT alone, the slot of block b + 1 held by it, the START's place
     chan_takes(chan, got);
     q_log = 1'b0;
     t_int = take_of(chan, GA_TRK_Q_INT, ho_n);
-    t_late = take_of(chan, GA_TRK_Q_LATE, ho_n + 1);
+    held_at = row0_held_at(chan, ho_n + 1, t_int);
+    gave_up = row0_gave_up_at(chan, ho_n + 1);
     if (t_int < 0) tb_error({tag, ": no INT of the channel in block b:", takes_text(got)});
-    if (t_late >= 0 && !(got.size() == 2 && got[0].at == t_int && got[1].at == t_late))
-      tb_error({tag, ": the LATE is not right behind the INT:", takes_text(got)});
-    outcome = t_int < 0 || take < t_int ? OUT_REFUSED : t_late < 0 ? OUT_NONE :
-        take < t_late ? OUT_BETWEEN : OUT_AFTER;
+    if (held_at < 0)
+      tb_error({tag, ": block b + 1 did not ask for row 0 while the INT was under update"});
+    check(!has_late(got), {tag, ": a LATE of the channel was queued:", takes_text(got)});
+    outcome = t_int < 0 || take < t_int ? OUT_REFUSED :
+        held_at >= 0 && gave_up >= 0 && take >= gave_up ? OUT_GAVE_UP : OUT_HELD;
     check(after_int == (outcome != OUT_REFUSED), $sformatf(
           "%s: the model was given the START %s the INT, the DUT took it %s", tag,
           after_int ? "after" : "before", outcome == OUT_REFUSED ? "before" : "after"));
-    note($sformatf("%s: %s (INT at R + %0d, LATE at R + %0d, START at R + %0d)", tag,
-                   outcome_name(outcome), t_int - read_at, t_late < 0 ? -1 : t_late - read_at,
+    note($sformatf({"%s: %s (INT at R + %0d, row 0 asked at R + %0d, given up at R + %0d,",
+                    " START at R + %0d)"}, tag, outcome_name(outcome), t_int - read_at,
+                   held_at < 0 ? -1 : held_at - read_at, gave_up < 0 ? -1 : gave_up - read_at,
                    take - read_at));
     stale_out[which][outcome]++;
     stale_finish(tag, chan, outcome, states, st);
@@ -2125,18 +2184,24 @@ class trk_tests_gap extends trk_tests_mut;
     foreach (STALE_D3[i]) stale_late_round(GA_TRK_OP_STOP, STALE_D3[i]);
     foreach (STALE_D3[i]) stale_late_round(GA_TRK_OP_CONFIG, STALE_D3[i]);
 
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < 2; i++) begin
       string name = $sformatf("case %0d", i + 1);
-      if (i == 2) name = "case 3 STOP";
-      if (i == 3) name = "case 3 CONFIG";
-      note($sformatf("%s: refused %0d, no entry %0d, between %0d, after %0d", name,
-                     stale_out[i][OUT_REFUSED], stale_out[i][OUT_NONE], stale_out[i][OUT_BETWEEN],
-                     stale_out[i][OUT_AFTER]));
+      note($sformatf("%s: refused %0d, between %0d, after %0d", name, stale_out[i][OUT_REFUSED],
+                     stale_out[i][OUT_BETWEEN], stale_out[i][OUT_AFTER]));
       check(stale_out[i][OUT_BETWEEN] > 0, $sformatf(
             "c_trk_stale_cmd: %s never took the START between the INT and the command's entry",
             name));
       check(stale_out[i][OUT_REFUSED] > 0 && stale_out[i][OUT_AFTER] > 0, $sformatf(
             "%s: the writes did not reach both sides of the window", name));
+    end
+
+    for (int i = 2; i < 4; i++) begin
+      string name = i == 2 ? "case 3 STOP" : "case 3 CONFIG";
+      note($sformatf("%s: refused %0d, slot held %0d, slot gave up %0d", name,
+                     stale_out[i][OUT_REFUSED], stale_out[i][OUT_HELD], stale_out[i][OUT_GAVE_UP]));
+      check(stale_out[i][OUT_GAVE_UP] > 0, $sformatf(
+            "c_trk_stale_held: %s never took the START after the held slot gave up", name));
+      check(stale_out[i][OUT_REFUSED] > 0, {name, ": no START was taken before the INT"});
     end
   endtask
 
