@@ -313,6 +313,42 @@ module trk_cover_points_path (
 
 endmodule
 
+// -----------------------------------------------------------------------------
+// Commands against control row reads, bound into ga_trk_loop
+// -----------------------------------------------------------------------------
+module trk_cover_points_loop (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       cmd_ask,
+    input logic       cmd_hold,
+    input logic       cmd_start,
+    input logic       corr_ctl_req,
+    input logic [7:0] corr_ctl_addr,
+    input logic [5:0] regs_cmd_chan
+);
+
+  c_cmd_held :
+  cover property (@(posedge clk) rst_n && cmd_ask && cmd_hold);
+  c_cmd_take_at_row0 :
+  cover property (@(posedge clk) rst_n && cmd_start && corr_ctl_req &&
+                  corr_ctl_addr == {regs_cmd_chan, 2'd0});
+
+endmodule
+
+// -----------------------------------------------------------------------------
+// Slot ended at row 0, bound into ga_trk_corr_slot
+// -----------------------------------------------------------------------------
+module trk_cover_points_slot (
+    input logic clk,
+    input logic rst_n,
+    input logic slot_stopped
+);
+
+  c_slot_stopped_held :
+  cover property (@(posedge clk) rst_n && slot_stopped);
+
+endmodule
+
 bind ga_trk trk_cover_points #(
     .CHANNELS(CHANNELS)
 ) u_cover_points (
@@ -407,4 +443,21 @@ bind ga_trk_loop_path trk_cover_points_path u_cover_points (
     .uc_mac     (uc_mac[1:0]),
     .first_q    (first_q),
     .cf_fll_2q_q(cf_fll_2q_q)
+);
+
+bind ga_trk_loop trk_cover_points_loop u_cover_points (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cmd_ask      (u_seq.cmd_ask),
+    .cmd_hold     (cmd_hold),
+    .cmd_start    (cmd_start),
+    .corr_ctl_req (corr_ctl_req),
+    .corr_ctl_addr(corr_ctl_addr),
+    .regs_cmd_chan(regs_cmd_chan)
+);
+
+bind ga_trk_corr_slot trk_cover_points_slot u_cover_points (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .slot_stopped((sl_state == SL_CTL) && (ctl_row == 2'd0) && !live[chan] && !slot_clear)
 );

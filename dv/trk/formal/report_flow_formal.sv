@@ -450,8 +450,9 @@ module report_flow_formal #(
   // ---------------------------------------------------------------------------
   // A START_DONE, or a LATE with OP START, acts only on a channel in WAIT,
   // and a STOP_DONE or any other LATE only on one in PULL_IN or TRACK. The
-  // idle engine drops any other such entry when it starts no command and is
-  // not halted, with no status write and no error.
+  // idle engine drops any other such entry when no command waits and it is
+  // not halted, with no status write and no error. A command held by the
+  // interlock keeps the entry offered, again with no status write or error.
   wire head_cmd = corr_q_valid && (corr_q_type >= GA_TRK_Q_START_DONE) &&
       (corr_q_type <= GA_TRK_Q_LATE);
   wire head_start = (corr_q_type == GA_TRK_Q_START_DONE) ||
@@ -461,6 +462,7 @@ module report_flow_formal #(
       ((head_state == GA_TRK_ST_PULL_IN) || (head_state == GA_TRK_ST_TRACK));
   wire stale_met = regs_enable && eng_idle && !u_loop.u_seq.cmd_start &&
       !u_loop.u_seq.ovr_halt_q && u_loop.u_seq.seq_go && head_cmd && !head_in_state;
+  wire stale_drop = stale_met && !regs_cmd_valid;
   wire cmd_work = eng_entry && (eng_kind == KIND_DONE) && !popped && corr_q_valid &&
       ((eng_state == ENG_WRITE) || (eng_state == ENG_REPORT));
 
@@ -469,7 +471,8 @@ module report_flow_formal #(
 
   always @(posedge clk) begin
     if (rst_n) begin
-      stale_dropped : assert (!stale_met || loop_q_ready);
+      stale_dropped : assert (!stale_drop || loop_q_ready);
+      stale_held : assert (!(stale_met && regs_cmd_valid) || !loop_q_ready);
       stale_idle : assert (!stale_q || eng_idle);
       stale_no_error : assert (!stale_q || !loop_err_valid);
       cmd_entry_in_state : assert (!cmd_work || (head_cmd && head_in_state));
@@ -541,7 +544,7 @@ module report_flow_formal #(
 `else
       report_int_dropped : cover (u_prop.take_drop && !u_prop.halted_q);
       report_overrun_withdrawn : cover (u_prop.halted_q && u_prop.take && eng_idle);
-      report_stale_dropped : cover (stale_met && loop_q_ready);
+      report_stale_dropped : cover (stale_drop && loop_q_ready);
 `endif
     end
   end

@@ -6,7 +6,8 @@
 # Tasks
 # -----------------------------------------------------------------------------
 # prove_c4 is the k-induction proof at 4 channels, cover_c4 reaches a held
-# read, a whole update and the read that follows it.
+# read, a whole update and the read that follows it, a command held by a
+# slot's rows and a command taken as its slot asks for row 0.
 [tasks]
 prove_c4   prove c4
 cover_c4   cover c4

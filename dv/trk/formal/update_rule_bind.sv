@@ -22,7 +22,10 @@ module update_rule_sva #(
     input wire        loop_out_valid,
     input wire        regs_out_ready,
     input wire [ 1:0] loop_out_type,
-    input wire [63:0] loop_out_data
+    input wire [63:0] loop_out_data,
+    input wire [ 5:0] regs_cmd_chan,
+    input wire        cmd_start,
+    input wire        eng_idle
 );
 
   genvar chan;
@@ -47,7 +50,10 @@ module update_rule_sva #(
           .loop_out_valid   (loop_out_valid),
           .regs_out_ready   (regs_out_ready),
           .loop_out_type    (loop_out_type),
-          .loop_out_data    (loop_out_data)
+          .loop_out_data    (loop_out_data),
+          .regs_cmd_chan    (regs_cmd_chan),
+          .cmd_start        (cmd_start),
+          .eng_idle         (eng_idle)
       );
     end
   endgenerate
@@ -74,5 +80,8 @@ bind ga_trk_loop update_rule_sva #(
     .loop_out_valid   (loop_out_valid),
     .regs_out_ready   (regs_out_ready),
     .loop_out_type    (loop_out_type),
-    .loop_out_data    (loop_out_data)
+    .loop_out_data    (loop_out_data),
+    .regs_cmd_chan    (regs_cmd_chan),
+    .cmd_start        (cmd_start),
+    .eng_idle         (eng_idle)
 );

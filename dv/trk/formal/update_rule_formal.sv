@@ -187,7 +187,10 @@ module update_rule_formal #(
       .loop_out_valid   (loop_out_valid),
       .regs_out_ready   (regs_out_ready),
       .loop_out_type    (loop_out_type),
-      .loop_out_data    (loop_out_data)
+      .loop_out_data    (loop_out_data),
+      .regs_cmd_chan    (regs_cmd_chan),
+      .cmd_start        (u_loop.cmd_start),
+      .eng_idle         (u_loop.eng_idle)
   );
 
   // ---------------------------------------------------------------------------
@@ -276,6 +279,8 @@ module update_rule_formal #(
   wire eng_entry = u_loop.u_seq.eng_entry_q;
   wire [5:0] eng_chan = u_loop.u_seq.eng_chan_q;
   wire [6:0] eng_step = u_loop.u_seq.eng_step_q;
+  wire eng_idle = u_loop.eng_idle;
+  wire eng_cmd = u_loop.u_seq.eng_cmd_q;
   wire popped = u_loop.u_seq.entry_popped_q;
   wire [2:0] nx_state = u_loop.u_seq.nx_state_q;
   wire nx_prompt = u_loop.u_seq.nx_prompt_q;
@@ -325,6 +330,8 @@ module update_rule_formal #(
       inv_skip :
       assert (!(reported && eng_state == ENG_WRITE && ctl_done && !written) ||
                          nx_state == GA_TRK_ST_LOST);
+      inv_cmd_run :
+      assert (!(u_prop.cmd_run_q && !eng_idle) || (eng_cmd && eng_chan == track_chan));
     end
   end
 
@@ -338,6 +345,10 @@ module update_rule_formal #(
       update_read_held_back : cover (read_try && !loop_ctl_gnt && u_prop.held_q && loop_busy);
       update_read_after : cover (read_try && loop_ctl_gnt && u_prop.written_q);
       update_report_running : cover (u_prop.report_taken && !u_prop.report_lost);
+      update_cmd_held :
+      cover (u_prop.slot_open && regs_cmd_valid && regs_cmd_chan == track_chan && eng_idle &&
+             u_loop.u_coef.coef_ready && !u_prop.take);
+      update_cmd_take_row0 : cover (u_prop.take && read_try && corr_ctl_addr[1:0] == 2'd0);
     end
   end
 

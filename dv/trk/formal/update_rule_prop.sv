@@ -21,7 +21,10 @@ module update_rule_prop (
     input wire        loop_out_valid,
     input wire        regs_out_ready,
     input wire [ 1:0] loop_out_type,
-    input wire [63:0] loop_out_data
+    input wire [63:0] loop_out_data,
+    input wire [ 5:0] regs_cmd_chan,
+    input wire        cmd_start,
+    input wire        eng_idle
 );
 
   // verilog_format: off
@@ -88,6 +91,39 @@ module update_rule_prop (
   wire pending = offered || (held_q && loop_busy);
 
   // ---------------------------------------------------------------------------
+  // Commands of the tracked channel
+  // ---------------------------------------------------------------------------
+  // A command is under way from its take until the engine is idle again, and
+  // writes its rows only then. A slot is open from the grant of row 0 for
+  // as long as rows 1 and 2 are asked for, up to the grant of row 2.
+  wire take = cmd_start && (regs_cmd_chan == track_chan);
+  wire rows_open = corr_ctl_req && (corr_ctl_addr[7:2] == track_chan) &&
+      (corr_ctl_addr[1:0] != 2'd0);
+  wire row0_grant = read_grant && (corr_ctl_addr[1:0] == 2'd0);
+  wire row2_grant = read_grant && (corr_ctl_addr[1:0] == 2'd2);
+
+  reg cmd_run_q;
+  reg slot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_run_q <= 1'b0;
+      slot_q    <= 1'b0;
+    end else if (!regs_enable) begin
+      cmd_run_q <= 1'b0;
+      slot_q    <= 1'b0;
+    end else begin
+      if (take) cmd_run_q <= 1'b1;
+      else if (eng_idle) cmd_run_q <= 1'b0;
+
+      slot_q <= row0_grant || (slot_q && rows_open && !row2_grant);
+    end
+  end
+
+  wire cmd_busy = cmd_run_q && !eng_idle;
+  wire slot_open = row0_grant || (slot_q && rows_open);
+
+  // ---------------------------------------------------------------------------
   // Update rule
   // ---------------------------------------------------------------------------
   // The report of an update follows its row writes, so a report that leaves
@@ -98,6 +134,20 @@ module update_rule_prop (
       update_no_read : assert (!(read_grant && pending));
       update_words_written : assert (!(report_taken && !report_lost) || written_q);
       update_report_owed : assert (!report_taken || reported_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rows as one against commands
+  // ---------------------------------------------------------------------------
+  // No command of the channel is taken while its row 1 or 2 is asked for,
+  // no row of it is granted in the cycle of a take, and no command of it is
+  // under way between the row 0 and row 2 grants of a slot.
+  always @(posedge clk) begin
+    if (check) begin
+      cmd_rows_closed : assert (!(take && rows_open));
+      cmd_no_read : assert (!(take && read_grant));
+      cmd_slot_clear : assert (!(slot_open && (take || cmd_busy)));
     end
   end
 

@@ -5,32 +5,34 @@
 module ga_trk_corr_slot_sva #(
     parameter int CHANNELS = 48
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        slot_clear,
-    input logic        corr_ctl_req,
-    input logic [ 7:0] corr_ctl_addr,
-    input logic        loop_ctl_gnt,
-    input logic [24:0] slot_ctl_param,
-    input logic        corr_ram_en,
-    input logic        corr_ram_we,
-    input logic [ 7:0] corr_ram_addr,
-    input logic        slot_go,
-    input logic        slot_front_empty,
-    input logic        slot_int_pend,
-    input logic        slot_start_step,
-    input logic        slot_cmd_push,
-    input logic [ 2:0] slot_cmd_type,
-    input logic [ 1:0] slot_cmd_op,
-    input logic [ 5:0] slot_chan,
-    input logic        slot_snap_push,
-    input logic        slot_snap_ready,
-    input logic        slot_q_free,
-    input logic [ 2:0] slot_act,
-    input logic [ 2:0] lane_acc_wr_rows,
-    input logic        lane_last_valid,
-    input logic        drained,
-    input logic        cmd_done
+    input logic                clk,
+    input logic                rst_n,
+    input logic                slot_clear,
+    input logic [CHANNELS-1:0] loop_live,
+    input logic                slot_done,
+    input logic                corr_ctl_req,
+    input logic [         7:0] corr_ctl_addr,
+    input logic                loop_ctl_gnt,
+    input logic [        24:0] slot_ctl_param,
+    input logic                corr_ram_en,
+    input logic                corr_ram_we,
+    input logic [         7:0] corr_ram_addr,
+    input logic                slot_go,
+    input logic                slot_front_empty,
+    input logic                slot_int_pend,
+    input logic                slot_start_step,
+    input logic                slot_cmd_push,
+    input logic [         2:0] slot_cmd_type,
+    input logic [         1:0] slot_cmd_op,
+    input logic [         5:0] slot_chan,
+    input logic                slot_snap_push,
+    input logic                slot_snap_ready,
+    input logic                slot_q_free,
+    input logic [         2:0] slot_act,
+    input logic [         2:0] lane_acc_wr_rows,
+    input logic                lane_last_valid,
+    input logic                drained,
+    input logic                cmd_done
 );
 
   localparam int STATE_ROWS = 5;
@@ -68,12 +70,80 @@ module ga_trk_corr_slot_sva #(
   assert property (@(posedge clk) disable iff (!sva_rst_n)
       corr_ctl_req |-> int'(corr_ctl_addr[7:2]) < CHANNELS && corr_ctl_addr[1:0] != 2'd3);
 
+  // A refused row 0 request is withdrawn once its channel is no longer live.
   a_ctl_retry :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
       corr_ctl_req && !loop_ctl_gnt && !slot_clear |=>
       corr_ctl_req && $stable(
       corr_ctl_addr
-  ) || slot_clear);
+  ) || slot_clear || ($past(
+      corr_ctl_addr[1:0]
+  ) == 2'd0 && !loop_live[$past(
+      corr_ctl_addr[7:2]
+  )]));
+
+  a_ctl_row0_live :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      corr_ctl_req && corr_ctl_addr[1:0] == 2'd0 |-> loop_live[corr_ctl_addr[7:2]]);
+
+  // Rows 1 and 2 follow a row 0 grant in the next two cycles, because the
+  // correlator wins the port whenever its channel is not pending.
+  wire sva_ctl_fire = corr_ctl_req && loop_ctl_gnt && !slot_clear;
+
+  a_ctl_rows_together :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      sva_ctl_fire && corr_ctl_addr[1:0] != 2'd2 |=>
+      slot_clear || (sva_ctl_fire && corr_ctl_addr == $past(corr_ctl_addr) + 8'd1));
+
+  a_ctl_rows_in_order :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      sva_ctl_fire && corr_ctl_addr[1:0] != 2'd0 |->
+      $past(sva_ctl_fire) && ($past(corr_ctl_addr) == corr_ctl_addr - 8'd1));
+
+  // ---------------------------------------------------------------------------
+  // Slot of a stopped channel
+  // ---------------------------------------------------------------------------
+  // A row 0 request that is refused and then withdrawn ends the slot. Its
+  // channel has no row read, no state row access and no entry until the
+  // block is done.
+  logic       sva_row0_wait;
+  logic [5:0] sva_row0_chan;
+  logic       sva_stopped;
+  logic [5:0] sva_stopped_chan;
+
+  wire sva_slot_stop = sva_row0_wait && !corr_ctl_req && !slot_clear;
+  wire sva_quiet = sva_slot_stop || sva_stopped;
+  wire [5:0] sva_quiet_chan = sva_slot_stop ? sva_row0_chan : sva_stopped_chan;
+  wire [7:0] sva_quiet_base = 8'(5 * int'(sva_quiet_chan));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_row0_wait    <= 1'b0;
+      sva_row0_chan    <= 6'd0;
+      sva_stopped      <= 1'b0;
+      sva_stopped_chan <= 6'd0;
+    end else begin
+      sva_row0_wait <= corr_ctl_req && !loop_ctl_gnt && (corr_ctl_addr[1:0] == 2'd0) && !slot_clear;
+      sva_row0_chan <= corr_ctl_addr[7:2];
+      if (slot_clear || slot_done) begin
+        sva_stopped <= 1'b0;
+      end else if (sva_slot_stop) begin
+        sva_stopped      <= 1'b1;
+        sva_stopped_chan <= sva_row0_chan;
+      end
+    end
+  end
+
+  a_slot_stopped_not_live :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      sva_slot_stop |-> !loop_live[sva_row0_chan]);
+
+  a_slot_stopped_quiet :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      sva_quiet |->
+      !(corr_ctl_req && corr_ctl_addr[7:2] == sva_quiet_chan) &&
+      !(corr_ram_en && corr_ram_addr >= sva_quiet_base && corr_ram_addr < sva_quiet_base + 8'd5) &&
+      !((slot_cmd_push || slot_snap_push) && slot_chan == sva_quiet_chan));
 
   a_ram_we_en :
   assert property (@(posedge clk) disable iff (!sva_rst_n) corr_ram_we |-> corr_ram_en);
@@ -184,6 +254,8 @@ bind ga_trk_corr_slot ga_trk_corr_slot_sva #(
     .clk             (clk),
     .rst_n           (rst_n),
     .slot_clear      (slot_clear),
+    .loop_live       (loop_live),
+    .slot_done       (slot_done),
     .corr_ctl_req    (corr_ctl_req),
     .corr_ctl_addr   (corr_ctl_addr),
     .loop_ctl_gnt    (loop_ctl_gnt),

@@ -109,22 +109,28 @@ module ga_trk_loop_seq_sva (
   // A START_DONE, or a LATE with OP START, belongs to a channel in WAIT, and
   // a STOP_DONE or any other LATE to one in PULL_IN or TRACK. The idle
   // engine reads the state of the offered entry's channel when it starts no
-  // command and is not halted, and drops the entry if the channel is in any
-  // other state.
+  // command and is not halted. With no command waiting it drops the entry if
+  // the channel is in any other state. A command held by the interlock keeps
+  // the entry offered and the engine idle.
   wire sva_head_cmd = corr_q_valid && (corr_q_type >= Q_START_DONE) && (corr_q_type <= Q_LATE);
   wire sva_head_start = (corr_q_type == Q_START_DONE) ||
       ((corr_q_type == Q_LATE) && (corr_q_op == OP_START));
   wire sva_head_in_state = sva_head_start ? (sel_state == ST_WAIT) :
       ((sel_state == ST_PULL_IN) || (sel_state == ST_TRACK));
-  wire sva_stale_entry = regs_enable && eng_idle && !cmd_start && !ovr_halt && sva_head_cmd &&
+  wire sva_stale_met = regs_enable && eng_idle && !cmd_start && !ovr_halt && sva_head_cmd &&
       !sva_head_in_state;
+  wire sva_stale_entry = sva_stale_met && !regs_cmd_valid;
 
   a_stale_entry_dropped :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
       !(sva_stale_entry && seq_go) || loop_q_ready);
 
   a_stale_entry_idle :
-  assert property (@(posedge clk) disable iff (!sva_rst_n) sva_stale_entry |=> eng_idle);
+  assert property (@(posedge clk) disable iff (!sva_rst_n) sva_stale_met |=> eng_idle);
+
+  a_stale_entry_held :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      !(sva_stale_met && regs_cmd_valid) || !loop_q_ready);
 
   // The status of the channel is written only with the report at the end of
   // the work on an entry, so the state read during the work is the one the

@@ -44,7 +44,10 @@ module ga_trk_loop_sva #(
     // internal
     input logic                cmd_start,
     input logic                eng_idle,
-    input logic [         5:0] eng_chan
+    input logic [         5:0] eng_chan,
+    input logic                seq_go,
+    input logic                ovr_req,
+    input logic                st_we
 );
 
   localparam int BUSY_MAX = 128;
@@ -241,6 +244,41 @@ module ga_trk_loop_sva #(
       !loop_err_valid || (loop_err_code != 2'd0));
 
   // ---------------------------------------------------------------------------
+  // Control rows read as one against commands
+  // ---------------------------------------------------------------------------
+  // A slot is granted rows 0, 1 and 2 of its channel in turn. No command of
+  // that channel is taken in the cycle of a row grant or while row 1 or 2 is
+  // asked for. The idle engine then holds the command and does nothing else,
+  // so the command is still taken ahead of the next entry.
+  function automatic logic sva_rows_open(logic [5:0] chan);
+    return corr_ctl_req && (corr_ctl_addr[1:0] != 2'd0) && (corr_ctl_addr[7:2] == chan);
+  endfunction
+
+  wire sva_cmd_ask = regs_enable && regs_cmd_valid && eng_idle && seq_go && !ovr_req;
+  wire sva_cmd_held = sva_cmd_ask && sva_rows_open(regs_cmd_chan);
+
+  a_cmd_take_rows_closed :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      !cmd_start || !sva_rows_open(regs_cmd_chan));
+
+  a_gnt_not_cmd_take :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      !(corr_ctl_req && loop_ctl_gnt && cmd_start) || (corr_ctl_addr[7:2] != regs_cmd_chan));
+
+  a_cmd_take_asked :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      !(sva_cmd_ask && !sva_rows_open(regs_cmd_chan)) || cmd_start);
+
+  a_held_cmd_quiet :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      sva_cmd_held |-> !st_we && !loop_out_valid && !(loop_ctl_ram_en && loop_ctl_ram_we) &&
+      !(loop_st_ram_en && loop_st_ram_we && sva_st_row) && (!loop_q_ready || sva_halted));
+
+  a_held_cmd_idle :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      sva_cmd_held |=> !regs_enable || (eng_idle && !loop_err_valid));
+
+  // ---------------------------------------------------------------------------
   // Output stream
   // ---------------------------------------------------------------------------
   a_out_held :
@@ -351,5 +389,8 @@ bind ga_trk_loop ga_trk_loop_sva #(
     .loop_st_ram_addr (loop_st_ram_addr),
     .cmd_start        (cmd_start),
     .eng_idle         (eng_idle),
-    .eng_chan         (eng_chan)
+    .eng_chan         (eng_chan),
+    .seq_go           (coef_ready),
+    .ovr_req          (u_seq.ovr_req_q),
+    .st_we            (st_we)
 );

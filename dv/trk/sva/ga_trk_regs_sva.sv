@@ -272,7 +272,7 @@ module ga_trk_regs_sva #(
 
   a_id_value :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sva_rd && paddr == R_ID |-> prdata == 32'h4754_0103);
+      sva_rd && paddr == R_ID |-> prdata == 32'h4754_0104);
 
   a_period_kept :
   assert property (@(posedge clk) disable iff (!rst_n) regs_tic_period == sva_period);
