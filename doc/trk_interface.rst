@@ -119,7 +119,7 @@ ignored without an error, and CMD reads as zero without an error.
 =======  ================  ====  ===========  ================================
 offset   name              type  reset        description
 =======  ================  ====  ===========  ================================
-0x000    ID                RO    0x47540103   block identifier and version
+0x000    ID                RO    0x47540104   block identifier and version
 0x004    CTRL              RW    0            bank enable
 0x008    STATUS            RO    0            bank, command and FIFO state
 0x00C    IF_WORD           RW    0            carrier IF word
