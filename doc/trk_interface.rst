@@ -562,7 +562,9 @@ word   bits     field         meaning
 =====  =======  ============  =================================================
 0      31:0     EPOCH         code periods since the start sample
 1      9:0      CHIP          chip index, 0 to 1022
-1      18:16    STATE         channel state when the snapshot was taken
+1      18:16    STATE         channel state when the loop engine processes
+                              the snapshot, after the other entries of its
+                              slot
 2      31:0     CODE_FRAC     code phase within the chip, 2^-32 chip
 3      31:0     CODE_WORD     code word in use at the TIC
 4      31:0     CARR_PHASE    carrier phase, 2^-32 cycle
