@@ -110,6 +110,10 @@ block that the channel uses and writes its state back. The rows of the
 next channel are read once the previous slot has written its state back,
 and its control rows are read only once the loop engine has no
 integration or command of that channel pending (the interlock of 4.1).
+The live test is repeated until row 0 is granted, so a slot that waits
+at the interlock while the loop engine stops its channel reads nothing
+and queues nothing. Rows 1 and 2 are granted in the two cycles after
+row 0.
 The set-complete marker follows slot 47 of a block that holds a TIC.
 
 The correlator is busy from the handover of a block until its last slot
@@ -325,7 +329,11 @@ prompts, epoch and CONFIG flag, and any other entry at the end of its
 processing. The correlator's read of the control rows of channel c waits
 while the queue holds, or the engine is processing, an entry of type INT,
 START_DONE, STOP_DONE or LATE of c or a command for c, because each of
-them can write c's control rows. An update takes at most 128 cycles from
+them can write c's control rows. A command for c is not taken in the
+cycle in which the correlator is granted row 0 of c, nor while it reads
+rows 1 and 2, so a slot reads its three rows as one. Such a command waits
+at most two cycles, and the idle engine waits with it, so it is still
+taken before the next entry. An update takes at most 128 cycles from
 the start of its processing to the write of the control rows.
 
 An integration that ends in block n therefore sets the NCO words that the
