@@ -2,6 +2,57 @@
 // tb_trk_tests_cov.svh : coverage tests of the tracking bank
 // =============================================================================
 
+// Control row asks of one channel, its CMD writes and its command starts, by
+// the names of the unit ports, sampled in the middle of the cycle. A slot can
+// drop and raise its row 0 ask while it waits at the interlock, so an ask
+// starts a new slot only after a gap of more than LOCK_GAP cycles, half a
+// block at one sample per cycle.
+localparam integer LOCK_GAP = GA_TRK_BLOCK_SMP / 2;
+
+int     lock_chan = -1;
+int     lock_asks = 0;
+longint lock_req0 = -1;
+longint lock_gnt0 = -1;
+longint lock_gnt2 = -1;
+longint lock_write_at = -1;
+int     lock_write_row = -1;
+longint lock_start_at = -1;
+bit     lock_start_row0 = 1'b0;
+longint lock_last0 = -1;
+
+always @(negedge clk) begin
+  bit ask;
+  int row;
+  if (mon_on && lock_chan >= 0) begin
+    ask = u_dut.u_loop.u_ctl.corr_ctl_req &&
+        int'(u_dut.u_loop.u_ctl.corr_ctl_addr[7:2]) == lock_chan;
+    row = int'(u_dut.u_loop.u_ctl.corr_ctl_addr[1:0]);
+    if (ask && row == 0) begin
+      if (lock_last0 < 0 || cycle - lock_last0 > LOCK_GAP) begin
+        lock_asks++;
+        lock_req0 = cycle;
+        lock_gnt0 = -1;
+        lock_gnt2 = -1;
+      end
+      lock_last0 = cycle;
+    end
+    if (ask && u_dut.u_loop.u_ctl.loop_ctl_gnt) begin
+      if (row == 0) lock_gnt0 = cycle;
+      if (row == 2) lock_gnt2 = cycle;
+    end
+
+    if (psel && penable && pready && pwrite && paddr == GA_TRK_R_CMD &&
+        int'(pwdata[13:8]) == lock_chan) begin
+      lock_write_at  = cycle;
+      lock_write_row = ask ? row : -1;
+    end
+    if (u_dut.u_loop.u_seq.cmd_start && int'(u_dut.u_loop.u_seq.regs_cmd_chan) == lock_chan) begin
+      lock_start_at   = cycle;
+      lock_start_row0 = ask && row == 0;
+    end
+  end
+end
+
 class trk_tests_cov extends trk_tests_err;
 
   task run(string name);
@@ -176,6 +227,163 @@ class trk_tests_cov extends trk_tests_err;
     check(!err_unused, $sformatf("command %0d of channel 0 refused at the write", c.op));
   endtask
 
+  // Channel 0 is then stopped, so no slot runs ahead of slot 1 and its ask
+  // lies at the same cycle of every block. Running channel 1 gets a STOP, and
+  // later a CONFIG, written at every offset from LOCK_FIRST to LOCK_LAST
+  // cycles from the first row 0 ask of its slot. The bus runs at one sample
+  // per cycle, so a block lasts exactly 2,048 cycles and the write is placed
+  // 2,048 cycles after the ask of the block before. Every command lies at
+  // least 4,096 samples ahead of its write.
+  // verilog_format: off
+  localparam integer LOCK_CHAN   = 1;
+  localparam integer LOCK_FIRST  = -14;
+  localparam integer LOCK_LAST   = 7;
+  localparam integer LOCK_POLL   = 3 * GA_TRK_BLOCK_SMP;
+  // verilog_format: on
+
+  // per command: taken at the row 0 ask, written while rows 1 or 2 are
+  // asked, taken before the ask, taken after the row 2 grant
+  int lock_reach[2][4];
+
+  function string op_name(int op);
+    return op == GA_TRK_OP_STOP ? "STOP" : "CONFIG";
+  endfunction
+
+  // Returns the ask count once a new row 0 ask of the channel is seen
+  task lock_next_ask(string tag, output int asks);
+    int seen = lock_asks;
+    int waited = 0;
+    apb_close();
+    while (lock_asks == seen && waited < LOCK_POLL) begin
+      @(negedge clk);
+      waited++;
+    end
+    #(DRIVE_DELAY);
+    if (lock_asks == seen) fail_now({tag, ": the slot never asked for row 0"});
+    asks = lock_asks;
+  endtask
+
+  // CMD write with its access phase in cycle at
+  task lock_write(string tag, longint at, int op);
+    apb_close();
+    if (cycle >= at - 1) fail_now($sformatf("%s: cycle %0d of the write has passed", tag, at));
+    while (cycle < at - 1) drive_edge();
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = GA_TRK_R_CMD;
+    pwdata = {18'd0, 6'(LOCK_CHAN), 6'd0, 2'(op)};
+    drive_edge();
+    penable = 1'b1;
+    @(negedge clk);
+    check(pready && !pslverr && cycle == at, $sformatf(
+          "%s: CMD write ended in cycle %0d with pready %0d pslverr %0d", tag, cycle, pready,
+          pslverr));
+    apb_open = 1'b1;
+    apb_close();
+    cmd_count++;
+  endtask
+
+  task lock_judge(string tag, logic [31:0] expected);
+    logic [31:0] value;
+    chan_expect(tag, LOCK_CHAN, expected);
+    reg_read(GA_TRK_R_CMD_ERR, value);
+    check_eq({tag, " CMD_ERR against the model"}, value, trk_model_cmd_err(model));
+    check_eq({tag, " CMD_ERR error bits"}, value[3:0], 0);
+  endtask
+
+  task lock_place(int op, int offset);
+    string       tag = $sformatf("%s at row 0 ask %s%0d", op_name(op), offset < 0 ? "" : "+",
+                                 offset);
+    int          index = op == GA_TRK_OP_STOP ? 0 : 1;
+    bit          other = (offset - LOCK_FIRST) % 2 == 0;
+    int          asks;
+    int          waited = 0;
+    longint      at;
+    logic [31:0] value;
+    cmd_t        c;
+
+    // staged in the block before the write
+    lock_next_ask(tag, asks);
+    at = lock_req0 + GA_TRK_BLOCK_SMP + offset;
+    c = cmd_plain(op, LOCK_CHAN, longint'(fe_next) + (at - cycle) + CMD_LEAD + CMD_MARGIN +
+                  rng.range(0, GA_TRK_BLOCK_SMP - 1));
+    // CONFIG to sets 1 and 0 on 2 ms, or back to sets 0 and 1 on 1 ms
+    if (op == GA_TRK_OP_CONFIG) begin
+      c.len = other ? 1 : 0;
+      c.bp = rng.range(0, 19);
+      c.pull = other ? 1 : 0;
+      c.track = other ? 0 : 1;
+    end
+    cmd_stage(c);
+    lock_write(tag, at, op);
+    check(c.sample >= cmd_write_lc + CMD_LEAD, $sformatf(
+          "%s: sample 0x%0h is not in time (last sample 0x%0h)", tag, c.sample, cmd_write_lc));
+
+    // take against the next slot
+    apb_close();
+    while (!(lock_asks > asks && lock_gnt2 >= 0 && lock_start_at >= at) && waited < LOCK_POLL)
+    begin
+      @(negedge clk);
+      waited++;
+    end
+    #(DRIVE_DELAY);
+    if (lock_start_at < at) fail_now({tag, ": the command was never started"});
+    if (lock_gnt2 < 0) fail_now({tag, ": the slot never read its rows"});
+    if (lock_start_row0) lock_reach[index][0]++;
+    if (lock_write_row == 1 || lock_write_row == 2) lock_reach[index][1]++;
+    if (lock_start_at < lock_req0) lock_reach[index][2]++;
+    if (lock_start_at > lock_gnt2) lock_reach[index][3]++;
+    note($sformatf("%s: written at %0d, started at %0d, rows granted at %0d and %0d", tag,
+                   lock_write_at - lock_req0, lock_start_at - lock_req0, lock_gnt0 - lock_req0,
+                   lock_gnt2 - lock_req0));
+
+    // STOP acted, then a new START
+    if (op == GA_TRK_OP_STOP) begin
+      run_samples(block_start_of(c.sample) + 2 * GA_TRK_BLOCK_SMP - longint'(fe_next));
+      lock_judge(tag, status_word(GA_TRK_ST_IDLE, GA_TRK_RS_NONE, 1'b0));
+      c = cmd_blind(LOCK_CHAN, lead_count(), 0, 0, 1);
+      cmd_issue(c);
+      run_samples(block_start_of(c.sample) + 2 * GA_TRK_BLOCK_SMP - longint'(fe_next));
+      lock_judge({tag, ", START after it"}, status_word(GA_TRK_ST_PULL_IN, GA_TRK_RS_NONE, 1'b0));
+      return;
+    end
+
+    // CONFIG acted at an integration end
+    run_samples(c.sample - longint'(fe_next));
+    forever begin
+      run_samples(GA_TRK_BLOCK_SMP);
+      reg_read(GA_TRK_R_CHAN_STS + 14'(4 * LOCK_CHAN), value);
+      if (!value[8]) break;
+      if (longint'(fe_next) > c.sample + 2 * SMP_PER_MS + 2 * GA_TRK_BLOCK_SMP) begin
+        tb_error({tag, ": the CONFIG never acted"});
+        break;
+      end
+    end
+    run_samples(GA_TRK_BLOCK_SMP);
+    lock_judge(tag, status_word(GA_TRK_ST_PULL_IN, GA_TRK_RS_NONE, 1'b0));
+  endtask
+
+  task lock_sweep(int op);
+    int    index = op == GA_TRK_OP_STOP ? 0 : 1;
+    string name = op == GA_TRK_OP_STOP ? "stop" : "config";
+
+    for (int offset = LOCK_FIRST; offset <= LOCK_LAST; offset++) lock_place(op, offset);
+    checkpoint({op_name(op), " sweep of channel 1 done"});
+    note($sformatf({"%s: %0d taken at the row 0 ask, %0d written at rows 1 or 2, %0d taken",
+                    " before and %0d after the rows"}, op_name(op), lock_reach[index][0],
+                   lock_reach[index][1], lock_reach[index][2], lock_reach[index][3]));
+    check(lock_reach[index][0] > 0, $sformatf(
+          "c_trk_%s_take_row0: no %s taken in a cycle the slot asked for row 0", name,
+          op_name(op)));
+    check(lock_reach[index][1] > 0, $sformatf(
+          "c_trk_%s_write_rows: no %s written while rows 1 or 2 were asked", name, op_name(op)));
+    check(lock_reach[index][2] > 0, $sformatf(
+          "c_trk_%s_take_before: no %s taken before the slot asked for row 0", name, op_name(op)));
+    check(lock_reach[index][3] > 0, $sformatf(
+          "c_trk_%s_take_after: no %s taken after the row 2 grant", name, op_name(op)));
+  endtask
+
   task test_cov_interlock();
     cmd_t c;
 
@@ -204,6 +412,19 @@ class trk_tests_cov extends trk_tests_err;
                   status_word(GA_TRK_ST_PULL_IN, GA_TRK_RS_NONE, 1'b0));
     end
     checkpoint("sweep done");
+
+    // STOP and CONFIG of running channel 1, slot 0 idle
+    c = cmd_plain(GA_TRK_OP_STOP, 0, lead_count());
+    cmd_issue(c);
+    run_samples(block_start_of(c.sample) + 2 * GA_TRK_BLOCK_SMP - longint'(fe_next));
+    chan_expect("STOP before the sweep of channel 1", 0, 32'd0);
+    check_running("before the sweep of channel 1", LOCK_CHAN);
+    lock_chan = LOCK_CHAN;
+    fe_mode = FE_RANDOM;
+    fe_duty = 100;
+    lock_sweep(GA_TRK_OP_STOP);
+    lock_sweep(GA_TRK_OP_CONFIG);
+    lock_chan = -1;
   endtask
 
   // ---------------------------------------------------------------------------
