@@ -261,8 +261,9 @@ each one. A test name is a target ``make test-<name>``.
        error, like an INT of a channel that is not running (design
        specification 4.7).
      - ``trk_gap_lost_cmd``: a STOP in time a few samples after the epoch
-       that makes the channel LOST, and a STOP and a CONFIG too late with
-       the LATE behind that INT, each entry seen in the queue.
+       that makes the channel LOST, each STOP_DONE seen in the queue, and
+       a STOP and a CONFIG too late, whose next slot is held by that INT
+       and then reads nothing (DR-T10), so no LATE follows it.
        a_stale_entry_dropped in ga_trk_loop_seq_sva, which holds the
        wider rule of DR-T8
      - run, passes
@@ -308,10 +309,51 @@ each one. A test name is a target ``make test-<name>``.
        CONFIG outstanding and a START of the channel written at points
        swept over the INT and the STOP_DONE behind it (INT late in the
        block with the STOP three samples after its epoch, INT early in the
-       block with the STOP sample late in it) or the LATE of a STOP and of
-       a CONFIG from the next block. Each START taken after the INT in WAIT
-       (CHAN_STATUS 0x101), then acting at its sample with a PULL_IN report
-       and no CMD_ERR bit, and at least one taken between the INT and the
-       entry in every case. a_stale_entry_dropped and a_cmd_entry_in_state
+       block with the STOP sample late in it), and a STOP and a CONFIG too
+       late, whose next slot is held by the INT and reads nothing. Each
+       START taken after the INT in WAIT (CHAN_STATUS 0x101), then acting
+       at its sample with a PULL_IN report and no CMD_ERR bit, at least one
+       taken between the INT and the STOP_DONE in the first two cases, and
+       no LATE in the third. a_stale_entry_dropped and a_cmd_entry_in_state
        in ga_trk_loop_seq_sva
+     - run, passes
+   * - DR-T9
+     - The interlock held a channel's control row read while the loop
+       engine had a command of that channel, but its flag was set one cycle
+       after the take, and nothing held a command while a slot read the
+       rows. A START taken in the cycle of the row 0 grant of a slot that
+       had waited at the interlock while an INT made the channel LOST let
+       the slot read the old carrier and code words from row 0 and the
+       START's rows 1 and 2. The channel then ran from the START's sample
+       on the old words.
+     - high
+     - The take of a command of channel c holds the correlator's request
+       of c's rows in that cycle, and a command of c waits while rows 1 and
+       2 of c are asked for, with the idle engine waiting for it, so a slot
+       reads its three rows as one (design specification 4.1). The command
+       waits at most two cycles and is still taken before the next entry.
+     - ``trk_gap_held_cmd``: slot 30 held at the interlock while the
+       update makes channel 30 LOST, and a START with its sample in the
+       held block written at 13 points around the end of the update, each
+       judged against the model replayed in time and too late.
+       ``trk_cov_interlock``: STOP and CONFIG of a running channel swept
+       over its slot's row reads. a_gnt_not_cmd_take,
+       a_cmd_take_rows_closed and a_held_cmd_quiet in ga_trk_loop_sva,
+       cmd_rows_closed, cmd_no_read and cmd_slot_clear proved in the update
+       rule harness (``make formal-trk-flow``)
+     - run, passes
+   * - DR-T10
+     - A slot decided to run its channel from the live bit at its start.
+       A slot held at the interlock while an INT made its channel LOST
+       still ran the block. Its INT and command entries were dropped, but
+       in a TIC block its SNAP gave measurement words and a written bit to
+       a channel that was not running at the TIC (interface datasheet 7.1).
+     - medium
+     - Row 0 is asked for only while the channel is live, and a slot whose
+       channel is no longer live ends with nothing read or queued (design
+       specification 3.1).
+     - ``trk_gap_held_tic``: slots 30, 20 and 38 held while their channel
+       goes LOST, with a TIC at the start, inside and at the end of the
+       held block, WRITTEN 0 and SEQ stepped by 2 against the model.
+       a_ctl_row0_live and a_slot_stopped_quiet in ga_trk_corr_slot_sva
      - run, passes
