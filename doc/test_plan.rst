@@ -684,18 +684,18 @@ The items below are outside the measurement or thinly covered.
 ---------------
 
 ga_trk has its own top-level testbench (``dv/trk/tb/tb_ga_trk.sv``, with
-``tb_trk_env.svh``, ``tb_trk_tests.svh``, ``tb_trk_tests_err.svh`` and
-``tb_trk_tests_traffic.svh``) and its own transaction-level
-reference model (``dv/trk/model``). The testbench drives the sample port
-from the model's signal generator at one sample in four cycles and the
-APB3 port from a requester with random idle cycles, and it hands every
-APB write and every sample to the model over DPI in cycle order. Every
-report popped through RPT_LO and RPT_HI, every measurement set read
-through the window and SEQ, and every write of control row 0 (the NCO
-word pairs, seen by a monitor on the control RAM's write port) is compared
-with the model's, and so are CHAN_STATUS and CMD_ERR at checkpoints and
-``pslverr`` of every write. Reports dropped by a full FIFO are accounted
-against DROP_COUNT. A cycle watchdog ends every test.
+``tb_trk_env.svh`` and the ``tb_trk_tests*.svh`` files of the tests) and
+its own transaction-level reference model (``dv/trk/model``). The
+testbench drives the sample port from the model's signal generator at one
+sample in four cycles and the APB3 port from a requester with random idle
+cycles, and it hands every APB write and every sample to the model over
+DPI in cycle order. Every report popped through RPT_LO and RPT_HI, every
+measurement set read through the window and SEQ, and every write of
+control row 0 (the NCO word pairs, seen by a monitor on the control RAM's
+write port) is compared with the model's, and so are CHAN_STATUS and
+CMD_ERR at checkpoints and ``pslverr`` of every write. Reports dropped by
+a full FIFO are accounted against DROP_COUNT. A cycle watchdog ends every
+test.
 
 The checkers below run in every tracking bank test.
 
@@ -710,9 +710,15 @@ tb_trk_port_sva          APB3 requester and completer rules of
 ga_trk_buf_sva           packing, handover only while the correlator is idle,
                          overrun instead of a write into the half being read
 ga_trk_corr_sva          queue handshake, reads only while busy, one SNAP per
-                         channel and block, entry order, accumulator range
+                         channel and block, entry order, accumulator range,
+                         row 0 asked for only for a live channel and rows 1
+                         and 2 granted in the next two cycles, nothing read
+                         or queued by a slot whose channel stopped
 ga_trk_loop_sva          no control read of a channel with pending work (the
-                         update rule), one writer per RAM port, update and
+                         update rule), no command taken in the cycle of a row
+                         grant of its channel or while its rows 1 and 2 are
+                         asked for, the idle engine quiet while it holds such
+                         a command, one writer per RAM port, update and
                          command time bounds, output handshake, live vector
 ga_trk_regs_sva          APB and ``pslverr`` rules, FIFO bounds, no report lost
                          except counted drops, SEQ parity, one RAM writer
@@ -805,26 +811,53 @@ trk_gap_lost_cmd      set 3 with LOST_N 3 and PWR_THR 65,535, so the third
                       slot), and on the epoch (no INT, IDLE). A STOP and a
                       CONFIG before a - 4,096 written just after the channel's
                       rows are read for the block of that INT, with the next
-                      block handed over as the INT is taken (LATE right behind
-                      the INT). The model holds that block and takes the
-                      command first. Each entry dropped: CHAN_STATUS LOST
-                      (WEAK), no state report, CMD_ERR clear, every report
-                      against the model, and each case seen in the queue
+                      block handed over as the INT is taken, so the next slot
+                      asks for row 0 while the update runs and reads nothing
+                      once the channel is LOST (no LATE). The model holds that
+                      block and takes the command first. Each round:
+                      CHAN_STATUS LOST (WEAK), no state report, CMD_ERR clear,
+                      every report against the model. Fails unless each
+                      STOP_DONE is seen behind its INT and all 4 late rounds
+                      show the held request and no LATE. Seed 8808
 trk_gap_stale_cmd     set 3 of trk_gap_lost_cmd on channel 24, so its third
                       integration makes it LOST (WEAK) with a STOP or CONFIG
                       outstanding, and a staged START of the channel written
                       at 12 points (9 for a late command) swept over the INT
-                      and that command's entry. The STOP three samples after
-                      the third epoch (INT late in the block, STOP_DONE right
+                      and what follows it. The STOP three samples after the
+                      third epoch (INT late in the block, STOP_DONE right
                       behind it), the epoch in the first 20 words and the STOP
                       in the last 10 (STOP_DONE queued at the end of the
-                      slot), and a STOP and a CONFIG too late (LATE of the
-                      next block behind the INT). A START taken before the INT
-                      refused (OUTSTANDING). One taken after it in WAIT
-                      (CHAN_STATUS 0x101), then acting at its sample with one
-                      state report (PULL_IN) and no CMD_ERR bit. Fails unless
-                      every case takes a START between the INT and the entry
-                      and the writes reach both sides. Seed 8809
+                      slot), and a STOP and a CONFIG too late, whose next slot
+                      is held by the INT and then reads nothing. A START taken
+                      before the INT refused (OUTSTANDING). One taken after it
+                      in WAIT (CHAN_STATUS 0x101), then acting at its sample
+                      with one state report (PULL_IN) and no CMD_ERR bit.
+                      Fails unless the first two cases take a START between
+                      the INT and the STOP_DONE and reach both sides, and the
+                      third takes one before the INT and one after the held
+                      slot gave up, with no LATE in any round. Seed 8809
+trk_gap_held_cmd      channels 0 to 30 on set 3 LOST (WEAK) in the last word
+                      of block n, block n + 1 at one sample per cycle with its
+                      last sample held until block n is done, so slot 30
+                      waits at the interlock during the update. A START of
+                      channel 30, 2.5 kHz above its first carrier word, with
+                      its sample in block n + 1, written at 13 points from
+                      40 cycles before the channel leaves the live set to
+                      105 cycles after it, and once with its sample in block
+                      n + 2. The model replays the START before and after
+                      block n + 1, and one replay must match every NCO word
+                      pair, report, CHAN_STATUS and CMD_ERR. Fails unless the
+                      slot is held in every round, and takes fall before its
+                      row 0 request, in the cycle the channel leaves the live
+                      set, in each of the two cycles after it and later, and
+                      one START is in time. Seed 8810
+trk_gap_held_tic      the set-up of trk_gap_held_cmd with no START and a
+                      one-shot TIC in block n + 1, in 5 rounds: channel 30
+                      held with the TIC at samples 0, 1,439 and 2,047 of the
+                      block, and channels 20 and 38 held with a random TIC.
+                      The set against the model: no snapshot, WRITTEN 0, SEQ
+                      stepped by 2, window words, CHAN_STATUS LOST (WEAK).
+                      Seed 8811
 trk_gap_ovr_write     46 to 48 channels, five of them (35 among them)
                       started in one block that also holds a STOP, a STOP
                       too late and a TIC, the next block at one sample per
@@ -853,7 +886,17 @@ trk_cov_tic           a single TIC in a processed block (no set, SEQ
 trk_cov_interlock     channel 0 stopped and started 24 times, each CMD write
                       swept over the cycles around a block handover, where
                       slot 0 reads the control rows, with the state after
-                      each command checked
+                      each command checked. Then, at one sample per cycle
+                      with channel 0 stopped, running channel 1 gets a STOP
+                      (each followed by a new START) and a CONFIG to the
+                      other sets and back, each written at every cycle from
+                      14 before to 7 after the first row 0 request of its
+                      slot, every command in time. CHAN_STATUS and CMD_ERR
+                      after each command and every report and NCO word pair
+                      against the model. Fails unless, for both commands, a
+                      take falls in a cycle with row 0 requested, a write
+                      while rows 1 or 2 are requested, and takes before and
+                      after the row reads. Seed 8803
 trk_cov_ovr_read      an overrun with 48 channels running while measurement
                       words are read back to back, every EPOCH word read as
                       zero (no TIC was armed) and every channel LOST
@@ -876,6 +919,9 @@ set. A command in the window takes IF_WORD and the COEF words in the order
 of its own write and the write under test, except a START within 200
 cycles of that write, which is replayed with either value. trk_traffic
 checks writes of sets that no channel uses as ordinary writes.
+trk_gap_held_cmd checks its START write in the same way, placed like a
+TIC_HI write, so the model takes it before or after the block that has
+just ended, in time or too late (interface datasheet 5.5).
 
 8.3 Errors, limits and reset
 ----------------------------
@@ -1022,13 +1068,19 @@ The deliberate test bugs of the bank are the rows of
 trk_edges, trk_late, trk_regs, trk_multi and trk_single in that order,
 with their proofs in ``dv/mutants/equivalent.txt``, their waivers in
 ``dv/mutants/waivers.txt`` and the open rows in ``dv/mutants/open.txt``.
-The table was refilled after the lanes lost their second accumulator
-bank. T46 and T50 left it with their lines, and T58 and T59 were drawn in
-their place. T60 was written by hand. It puts back the drop rule of the
+The table was refilled after the lanes lost their second accumulator bank.
+T46 and T50 left it with their lines, and T58 and T59 were drawn in their
+place. T60 to T63 were written by hand. T60 puts back the drop rule of the
 loop engine before entries carried their OP (a START_DONE, STOP_DONE or
 LATE dropped only for an IDLE or LOST channel) and runs against
-trk_gap_stale_cmd and trk_gap_lost_cmd. ``make mutants-trk`` kills 29 of
-the 31 rows and proves the other two equivalent, as listed below. No row
+trk_gap_stale_cmd and trk_gap_lost_cmd. T61 drops the take term from the
+interlock's pending expression, T62 takes a command while rows 1 and 2 of
+its channel are asked for, and T63 lets a slot that waited at row 0 run a
+channel that stopped meanwhile. trk_cov_interlock kills T61 and T62
+through ga_trk_loop_sva (a_gnt_not_cmd_take and a_held_cmd_quiet), and
+trk_gap_held_tic kills T63 through a_ctl_row0_live, and without that
+checker through the set's written vector. ``make mutants-trk`` kills 32 of
+the 34 rows and proves the other two equivalent, as listed below. No row
 is waived or open.
 
 ====  =============  =====================================================
@@ -1393,6 +1445,12 @@ update_words_written   a prompt report that leaves the channel running comes
                        after the write of control row 0 by its update
 update_report_owed     a prompt report of the channel follows an INT handed
                        over for update
+cmd_rows_closed        no command of the channel is taken while its row 1 or
+                       row 2 is asked for
+cmd_no_read            no control row of the channel is granted in the cycle
+                       in which a command of the channel is taken
+cmd_slot_clear         no command of the channel is taken or under way from
+                       the grant of its row 0 to the grant of its row 2
 =====================  ========================================================
 
 The FIFO count, tail, report enables and DROP_COUNT are rebuilt from the
@@ -1404,17 +1462,20 @@ the engine owes at most one report at a time.
 The report flow harness (``report_flow_formal.sv``) also proves the drop
 rule of design specification 4.7. An offered START_DONE, STOP_DONE or LATE
 whose channel is not in its command's state is taken at once by the idle
-engine that starts no command (stale_dropped), and in the next cycle the
+engine when no command waits (stale_dropped), and in the next cycle the
 engine is idle (stale_idle), sets no error (stale_no_error) and no status
-code has changed (stale_no_status). Such an entry that is worked on finds
-its command's state (cmd_entry_in_state).
+code has changed (stale_no_status). A command held while its channel's
+rows are read keeps such an entry in the queue (stale_held). Such an entry
+that is worked on finds its command's state (cmd_entry_in_state).
 
 Both property files also run in every tracking bank test.
 ``report_flow_bind.sv`` binds report_flow_prop into ga_trk at the full
 FIFO depth, and ``update_rule_bind.sv`` binds one update_rule_prop per
-channel into ga_trk_loop. The interlock for START_DONE, STOP_DONE, LATE
-and commands is not proved and is checked in simulation by
-``ga_trk_loop_sva``.
+channel into ga_trk_loop. The interlock for START_DONE, STOP_DONE and
+LATE is not proved and is checked in simulation by ``ga_trk_loop_sva``.
+The update rule model leaves the correlator free, so that rows 1 and 2
+follow row 0 in the next two cycles is checked in simulation only
+(``ga_trk_corr_slot_sva``).
 
 8.6.3 Invariants and covers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1462,13 +1523,13 @@ update_rule prove_c4           prove   k-induction, depth 8
 update_rule cover_c4           cover   steps 100 to 140
 =============================  ======  ================================================
 
-Every task uses ``smtbmc bitwuzla`` and passes. Induction closes at depth 5
-for the update rule and at depth 8 for the report flow, which fails
+Every task uses ``smtbmc bitwuzla`` and passes. Induction closes at depth
+5 for the update rule and at depth 8 for the report flow, which fails
 induction at depth 7 (report_drop_cause) and is run at depth 10. The two
-runs go side by side. ``make formal-trk-flow`` took 7 min 55 s of wall
-time in one run on the shared 8-core machine at a load of 6 to 9. The
-solver took 473 s for cover_long_c4f4, 28 s for cover_short_c4f4 and 146 s
-for update_rule cover_c4, and under 30 s for each proof. The steps at which the covers are reached (``make
+runs go side by side. ``make formal-trk-flow`` took 3 min 50 s of wall
+time in one run beside a layout on the shared 8-core machine. The solver
+took 229 s for cover_long_c4f4, 52 s for update_rule cover_c4 and under 5
+s for each proof. The steps at which the covers are reached (``make
 formal-trk-flow``, ``build/formal_trk_flow/covers.txt``) are listed below.
 
 ==========================  ====  ==================================================
@@ -1480,6 +1541,10 @@ report_stale_dropped        34    a START_DONE or LATE out of its command's stat
                                   dropped
 update_read_held_back       100   a control read of the channel held back during
                                   its update
+update_cmd_held             100   a command of the channel held while its row 1 or
+                                  row 2 is asked for
+update_cmd_take_row0        100   a command of the channel taken in the cycle its
+                                  row 0 is asked for
 update_report_running       132   a prompt report that leaves the channel running
 update_read_after           133   a control read granted after the update wrote
                                   row 0
@@ -1500,11 +1565,14 @@ RPT_EN (report_fifo_write). A copy of ga_trk_loop_ctl.v whose interlock
 lets a channel go during the control row writes of its update kept
 update_rule prove_c4 from passing (update_no_read). All three fail in the
 induction step, because their base-case traces are longer than the depth.
+A loop engine whose command take holds the row request but does not wait
+for open rows, and one that takes a command without regard to the rows,
+each fail cmd_rows_closed and cmd_slot_clear with a trace of 34 steps.
 
 8.7 Gate-level tests
 --------------------
 
-The netlist of ``make synth-trk`` (39,395 standard cells and five
+The netlist of ``make synth-trk`` (39,238 standard cells and five
 RM_IHPSG13_1P_256x64_c2_bm_bist macros) is simulated in Icarus Verilog 13
 with the standard-cell and SRAM macro models of the PDK. As for ga_acq
 (3.7), the models are read without their specify blocks, so the tests
@@ -1559,16 +1627,15 @@ an otherwise idle 8-core machine.
 =================  =======  ======  ========================  ========
 test               cycles   checks  compared with the model   run time
 =================  =======  ======  ========================  ========
-gl_trk_reset_x     5,407    4,919   none (reset values)       7 s
-gl_trk_single      218,705  1,939   13 reports (12 prompt),   526 s
+gl_trk_reset_x     5,407    4,919   none (reset values)       3 s
+gl_trk_single      218,705  1,939   13 reports (12 prompt),   236 s
                                     5 sets, 48 CHAN_STATUS
 =================  =======  ======  ========================  ========
 
-The figures were measured with ``make gl-trk``, which took 9 minutes 49
-seconds with the synthesis and the build of the testbench. The channel
-stays in PULL_IN over the 13 ms, so TRACK,
-LOST, commands other than START, overrun and a full report FIFO are not
-run on the netlist. The assertions of the Verilator testbench do not run
+The figures were measured with ``make gl-trk``, which took about 4
+minutes 30 seconds with the synthesis and the build of the testbench. The
+channel stays in PULL_IN over the 13 ms, so TRACK, LOST, commands other
+than START, overrun and a full report FIFO are not run on the netlist. The assertions of the Verilator testbench do not run
 on it either.
 
 8.8 Cover points
@@ -1593,96 +1660,105 @@ measured by ``make coverage``.
 ========================  ===============================  ====================
 cover point               condition                        tests
 ========================  ===============================  ====================
-c_enter_pull_in           state report of a START that     22 tests
+c_enter_pull_in           state report of a START that     33 tests
                           acts
 c_enter_track             report of a channel entering     9 tests
                           TRACK
 c_back_to_pull_in         prompt report of a return from   trk_multi,
                           TRACK to PULL_IN                 trk_perf_dyn
-c_lost_weak               report of LOST (WEAK)            trk_err_fifo,
-                                                           trk_perf_lost
+c_lost_weak               report of LOST (WEAK)            7 tests
 c_lost_late               report of a running channel      trk_err_window,
-                          LOST (LATE)                      trk_late
+                          LOST (LATE)                      trk_gap_ovr_write,
+                                                           trk_late
 c_wait_late               report of a WAIT channel back    trk_err_window,
-                          to IDLE (LATE)                   trk_late
+                          to IDLE (LATE)                   trk_gap_held_cmd,
+                                                           trk_late
 c_lost_overrun            report of LOST (OVERRUN)         trk_cov_ovr_read,
-                                                           trk_err_overrun
-c_stop_idle               state report of IDLE with no     7 tests
+                                                           trk_err_overrun,
+                                                           trk_gap_ovr_snap,
+                                                           trk_gap_ovr_write
+c_stop_idle               state report of IDLE with no     12 tests
                           reason
-c_stop_acts               STOP_DONE entry taken            6 tests
-c_config_acts             integration taken with its       trk_edges,
-                          CONFIG flag                      trk_err_cmd,
-                                                           trk_traffic
+c_stop_acts               STOP_DONE entry taken            11 tests
+c_config_acts             integration taken with its       5 tests
+                          CONFIG flag
 c_cmd_busy                CMD write refused with CMD_BUSY  trk_err_cmd
                           set
 c_cmd_disabled            CMD write refused while          trk_err_cmd,
                           disabled or halted               trk_err_overrun,
                                                            trk_regs
 c_cmd_outstanding         command refused, OUTSTANDING     trk_err_cmd,
+                                                           trk_gap_stale_cmd,
                                                            trk_regs
 c_cmd_state               command refused, STATE           trk_err_cmd
 c_cmd_late                command judged too late          trk_err_window,
+                                                           trk_gap_held_cmd,
+                                                           trk_gap_ovr_write,
                                                            trk_late
-c_len_1ms                 integration of 1 ms ends         22 tests
-c_len_2ms                 integration of 2 ms ends         trk_cov_limits,
-                                                           trk_err_cmd
+c_len_1ms                 integration of 1 ms ends         33 tests
+c_len_2ms                 integration of 2 ms ends         trk_cov_interlock,
+                                                           trk_cov_limits,
+                                                           trk_err_cmd,
+                                                           trk_gap_win_cmd
 c_len_4ms                 integration of 4 ms ends         trk_cov_limits
 c_len_5ms                 integration of 5 ms ends         trk_cov_limits,
                                                            trk_edges
 c_len_10ms                integration of 10 ms ends        trk_cov_limits
 c_len_20ms                integration of 20 ms ends        trk_edges,
                                                            trk_err_sat
-c_fll_4q                  FLL term of an update with the   10 tests
+c_fll_4q                  FLL term of an update with the   16 tests
                           four-quadrant discriminator
-c_fll_2q                  FLL term of an update with the   22 tests
+c_fll_2q                  FLL term of an update with the   29 tests
                           two-quadrant discriminator
-c_epoch_lane_0            epoch found in lane 0            13 tests
-c_epoch_lane_15           epoch found in lane 15 alone     14 tests
-c_tic_lane_0              snapshot of a TIC in lane 0      trk_cov_tic,
-                                                           trk_edges,
-                                                           trk_err_fifo,
-                                                           trk_perf_fxp
-c_tic_lane_15             snapshot of a TIC in lane 15     trk_cov_tic,
-                                                           trk_edges,
-                                                           trk_err_reset,
-                                                           trk_traffic
-c_snap_chip_0             snapshot in chip 0               trk_cov_limits,
-                                                           trk_edges,
-                                                           trk_traffic
-c_tic_skipped             TIC stepped at a block start,    trk_cov_tic
-                          because it lies before the
+c_epoch_lane_0            epoch found in lane 0            24 tests
+c_epoch_lane_15           epoch found in lane 15 alone     24 tests
+c_tic_lane_0              snapshot of a TIC in lane 0      5 tests
+c_tic_lane_15             snapshot of a TIC in lane 15     9 tests
+c_snap_chip_0             snapshot in chip 0               7 tests
+c_tic_skipped             TIC stepped at a block start,    trk_cov_tic,
+                          because it lies before the       trk_gap_tic_limits
                           block
 c_tic_arm_at_copy         TIC armed on the cycle a block   trk_cov_tic
                           copies the TIC
-c_set_empty               measurement set with no          4 tests
+c_set_empty               measurement set with no          7 tests
                           snapshot
-c_seq_read_odd            SEQ read while odd               17 tests
-c_meas_read_seq_odd       measurement word read while SEQ  trk_err_seq
-                          is odd
-c_meas_read_unwritten     measurement word read of a       16 tests
+c_seq_read_odd            SEQ read while odd               22 tests
+c_meas_read_seq_odd       measurement word read while SEQ  trk_err_seq,
+                          is odd                           trk_gap_ovr_snap,
+                                                           trk_gap_ovr_write
+c_meas_read_unwritten     measurement word read of a       21 tests
                           channel outside the written
                           vector
 c_fifo_drop               report dropped at a full FIFO    trk_err_fifo,
                                                            trk_regs
-c_push_meets_pop          report push and RPT_HI pop in    7 tests
+c_push_meets_pop          report push and RPT_HI pop in    13 tests
                           one cycle
-c_report_disabled         prompt report withheld by        trk_cov_ovr_read,
-                          RPT_EN                           trk_err_overrun,
-                                                           trk_regs,
-                                                           trk_traffic
-c_coef_write_running      COEF write applied while a       trk_edges,
-                          channel runs                     trk_regs,
-                                                           trk_traffic
-c_coef_write_waits        COEF write in wait states        21 tests
+c_report_disabled         prompt report withheld by        6 tests
+                          RPT_EN
+c_coef_write_running      COEF write applied while a       5 tests
+                          channel runs
+c_coef_write_waits        COEF write in wait states        32 tests
                           behind an earlier one
-c_all_running_block       block handed over with all 48    6 tests
+c_all_running_block       block handed over with all 48    10 tests
                           channels running
 c_overrun                 overrun with live channels       trk_cov_ovr_read,
-                                                           trk_err_overrun
+                                                           trk_err_overrun,
+                                                           trk_gap_ovr_snap,
+                                                           trk_gap_ovr_write
 c_acc_saturated           accumulator sum beyond the       trk_err_sat
                           24-bit range
 c_reset_running           reset in the cycle after a       trk_err_reset
                           channel ran
+c_cmd_held                command held while the rows 1    trk_cov_interlock,
+                          and 2 of its channel are read    trk_gap_lost_cmd,
+                                                           trk_gap_stale_cmd
+c_cmd_take_at_row0        command taken in a cycle in      trk_cov_interlock
+                          which row 0 of its channel is
+                          asked for
+c_slot_stopped_held       slot that waited at row 0 and    trk_gap_held_cmd,
+                          found its channel stopped        trk_gap_held_tic,
+                                                           trk_gap_lost_cmd,
+                                                           trk_gap_stale_cmd
 ========================  ===============================  ====================
 
 A report is counted when the registers unit takes it from the loop engine,
@@ -1740,25 +1816,25 @@ counters held at their maximum     65,535 and 255 cycles of the counters
 =================================  ==========================================
 
 The figures per unit are given below, as measured by ``make coverage-trk``
-on the 28 top-level tests of 8.2 to 8.4 that run on ``tb_ga_trk``.
+on the 33 top-level tests of 8.2 to 8.4 that run on ``tb_ga_trk``.
 
 =====================  ====================  ====================
 unit                   line                  branch
 =====================  ====================  ====================
 ga_trk_buf             100.0 % (9/9)         100.0 % (16/16)
-ga_trk_corr*           100.0 % (89/89)       100.0 % (218/218)
+ga_trk_corr*           100.0 % (90/90)       100.0 % (222/222)
 ga_trk_lane*           100.0 % (66/66)       100.0 % (38/38)
-ga_trk_loop*           100.0 % (238/238)     99.3 % (271/273)
+ga_trk_loop*           100.0 % (238/238)     99.6 % (272/273)
 ga_trk_regs*           100.0 % (27/27)       100.0 % (97/97)
 lib                    100.0 % (2/2)         100.0 % (6/6)
-total                  100.0 % (431/431)     99.7 % (646/648)
+total                  100.0 % (432/432)     99.8 % (651/652)
 =====================  ====================  ====================
 
-Without the exclusions the totals are 99.1 % (431/435) and 99.1 %
-(646/652). Every cover point of ``trk_cover_points.sv`` is hit.
+Without the exclusions the totals are 99.1 % (432/436) and 99.2 %
+(651/656). Every cover point of ``trk_cover_points.sv`` is hit.
 
-The branches not reached are listed below. They are reachable and are
-left in the figures.
+The branch not reached is listed below. It is reachable and is left in
+the figures.
 
 ===============================  ============================================
 point                            reason not reached
@@ -1768,11 +1844,6 @@ divisor                          integration both zero, so all four early
                                  and late sums within 2 of zero over at
                                  least 16,368 samples, which no sample
                                  stream of the tests gives
-``ga_trk_loop_seq.v`` entry      needs an overrun while the loop engine
-dropped at an overrun            works on an entry it has not yet taken.
-                                 The model's overrun cut is exact only when
-                                 every pending entry is an integration
-                                 (8.3), so no test places one there.
 ===============================  ============================================
 
 ``make coverage`` took 10.6 minutes of wall time from an empty

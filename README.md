@@ -9,7 +9,7 @@ peaks and a 48-bit time tag through an APB3 register interface. The block is
 written in Verilog-2005 for IHP SG13G2 at 65.472 MHz, and four instances are
 meant to share one sample bus.
 
-This is release 1.3. It holds the acquisition engine, whose RTL is unchanged since release 1.0, and the first companion block, a 48-channel tracking correlator bank (ga_trk, section "Tracking correlator bank" below), whose correlator queue and loop engine changed in this release. Every feature of both blocks is built, their per-landing checks pass, and the layout of each meets every criterion of `make pnr` at the slow and fast corners with a clock uncertainty of 0.3 ns for setup and hold. The bank misses its area limit (39,395 cells against 30,000) and two of its five performance figures, which the known issues list. The measured results below are those of the release RTL.
+This is release 1.4. It holds the acquisition engine, whose RTL is unchanged since release 1.0, and the first companion block, a 48-channel tracking correlator bank (ga_trk, section "Tracking correlator bank" below), whose correlator slot and loop engine changed in this release. Every feature of both blocks is built, their per-landing checks pass, and the layout of each meets every criterion of `make pnr` at the slow and fast corners with a clock uncertainty of 0.3 ns for setup and hold. The bank misses its area limit (39,238 cells against 30,000) and two of its five performance figures, which the known issues list. The measured results below are those of the release RTL.
 
 ## Block diagram
 
@@ -116,7 +116,7 @@ The layout places the eight SRAM macros in two rows along the upper and lower co
 
 ## Tracking correlator bank (ga_trk)
 
-ga_trk is the first companion block: 48 GPS L1 C/A tracking channels on the same sample bus and clock as the acquisition engine. Samples are written into a double-buffered block buffer of 2,048 samples, and while one block arrives the correlator runs the 48 channel slots one after the other over the previous one, 16 samples per cycle, with each channel's state in RAM between its turns and in one set of registers during its turn. Integrations go to one shared loop engine, which computes the discriminators and filters and writes the NCO words that the correlator uses from the next block on. Its interface and design are specified in doc/trk_interface.rst and doc/trk_design.rst, and its register header is sw/include/ga_trk_regs.h. The bank is part of release 1.3, and its ID register reads 0x47540103 (version 1.3).
+ga_trk is the first companion block: 48 GPS L1 C/A tracking channels on the same sample bus and clock as the acquisition engine. Samples are written into a double-buffered block buffer of 2,048 samples, and while one block arrives the correlator runs the 48 channel slots one after the other over the previous one, 16 samples per cycle, with each channel's state in RAM between its turns and in one set of registers during its turn. Integrations go to one shared loop engine, which computes the discriminators and filters and writes the NCO words that the correlator uses from the next block on. Its interface and design are specified in doc/trk_interface.rst and doc/trk_design.rst, and its register header is sw/include/ga_trk_regs.h. The bank is part of release 1.4, and its ID register reads 0x47540104 (version 1.4).
 
 ```
  sample bus      +------------+ 16 samples  +---------------------+
@@ -140,7 +140,7 @@ Features:
 - 48 channels, each with a 32-bit carrier NCO and phase count, a 32-bit code NCO with its own C/A generator, and early, prompt and late correlators with a spacing of 2/16 to 16/16 chip and a replica code dither against the zero-Doppler staircase.
 - Integrations of 1, 2, 4, 5, 10 or 20 ms aligned to a programmed bit phase, with 24-bit saturating sums.
 - A third-order PLL with a second-order FLL assist (four- or two-quadrant) and a carrier-aided second-order DLL on one microprogrammed loop engine with a 15-iteration CORDIC within 2 LSB of atan2, a shift-subtract divider and one shared multiplier, four coefficient sets held in the loop state RAM, phase and power lock detectors and the states IDLE, WAIT, PULL_IN, TRACK and LOST.
-- START, STOP and CONFIG acting at their sample count, with one outstanding command per channel and lateness judged where the correlator reads the channel's control rows.
+- START, STOP and CONFIG acting at their sample count, with one outstanding command per channel and lateness judged where the correlator reads the channel's control rows, which it reads as one against every command.
 - A 64-entry report FIFO with drop counting, and measurement sets at a programmed TIC guarded by a sequence lock and a written vector.
 
 Measured results of the bank, each with the make target that measured it:
@@ -149,7 +149,7 @@ Measured results of the bank, each with the make target that measured it:
 |---|---|---|---|
 | reports, NCO word pairs and measurement sets equal to the bit-exact model | every one, 0 mismatches in trk_single (180,073 checks), trk_multi (169,545), trk_edges (106,802), trk_regs (19,865), trk_late (7,186) and trk_traffic (36,402) | the RTL matches the model exactly | `make test-trk_single`, `make test-trk_multi`, `make test-trk_edges`, `make test-trk_regs`, `make test-trk_late`, `make test-trk_traffic` |
 | the same in the error, limit and reset tests | every one, 0 mismatches in trk_err_cmd (28,847 checks), trk_err_window (25,355), trk_err_overrun (12,259), trk_err_fifo (33,283), trk_err_sat (191,782), trk_err_seq (16,492) and trk_err_reset (20,988) | the RTL matches the model exactly | `make test-trk_err_cmd` and the other six |
-| the same in the tests of the cases the other tests leave open and the coverage tests | every one, 0 mismatches in trk_gap_ovr_snap, trk_gap_tic_lanes, trk_gap_win_cmd, trk_gap_tic_limits, trk_gap_drop, trk_gap_coef_wait, trk_gap_lost_cmd, trk_gap_stale_cmd, trk_gap_ovr_write, trk_cov_limits, trk_cov_tic, trk_cov_interlock and trk_cov_ovr_read | the RTL matches the model exactly | `make test-trk_gap_ovr_snap` and the other twelve |
+| the same in the tests of the cases the other tests leave open and the coverage tests | every one, 0 mismatches in trk_gap_ovr_snap, trk_gap_tic_lanes, trk_gap_win_cmd, trk_gap_tic_limits, trk_gap_drop, trk_gap_coef_wait, trk_gap_lost_cmd, trk_gap_stale_cmd, trk_gap_ovr_write, trk_gap_held_cmd, trk_gap_held_tic, trk_cov_limits, trk_cov_tic, trk_cov_interlock and trk_cov_ovr_read | the RTL matches the model exactly | `make test-trk_gap_ovr_snap` and the other fourteen |
 | the same in the short runs of the performance scenarios, one sample per cycle | every one, 0 mismatches in trk_perf_pullin (85,457 checks, 300 ms), trk_perf_steady (85,617, 300 ms), trk_perf_fxp (84,957, 300 ms), trk_perf_dyn (85,107, 300 ms) and trk_perf_lost (67,601, 240 ms) | the RTL matches the model exactly | `make test-trk_perf_pullin` and the other four |
 | 48 channels on 32 signals, every channel in TRACK | all 48 in TRACK by 100 ms in the model, the RTL equal to the model throughout (eased lock test, see the known issues) | | `make test-trk_multi` |
 | worst correlator cycles of one block (LOAD.BLOCK), 48 running channels | 7,522 with every epoch and a TIC in one block, 7,599 and 7,645 with every epoch in one block and the TIC in lane 14 and in lane 15 | under 8,192 | `make test-trk_err_seq`, `make test-trk_gap_tic_lanes` |
@@ -163,38 +163,40 @@ Measured results of the bank, each with the make target that measured it:
 | loss of signal, 35 to 50 dB-Hz, signal off 300 ms after the first TRACK, 20 trials (seeds 7501 to 7520), model | LOST (WEAK) in every trial, at most 136.1 ms after the stop, none before it | within 239 ms (interface datasheet, 4.3) | `make accept-trk-lost` |
 | LOST while a 35 dB-Hz signal is present, steady-state trials, model | 0 of 24 | never | `make accept-trk-steady` |
 | double-precision correlator sums against NumPy, 13 integrations | largest difference 1.5e-7 | | `make test-trk_numpy` |
-| standard cells of the bank, SRAM macros excluded | 39,395 | under 30,000 | `make synth-trk` |
-| worst slow-corner setup slack at 65.472 MHz, netlist before placement | +4.59 ns | no negative slack | `make synth-trk` |
-| deliberate test bugs (mutants) of the bank | 29 of 31 killed, 2 proved equivalent (T18 by eqy, T31 by a SymbiYosys miter of the loop sequencer), none waived, none open | every row killed or proved, at most two waived | `make mutants-trk` |
-| RTL line and branch coverage over the 31 top-level tests, after listed exclusions | 100% (431 of 431) and 99.8% (647 of 648), 99.1% and 99.2% before | 90% | `make coverage-trk` |
-| cover points of the bank | 43 of 43 hit | every point hit | `make coverage-trk` |
+| standard cells of the bank, SRAM macros excluded | 39,238 | under 30,000 | `make synth-trk` |
+| worst slow-corner setup slack at 65.472 MHz, netlist before placement | +4.58 ns | no negative slack | `make synth-trk` |
+| deliberate test bugs (mutants) of the bank | 32 of 34 killed, 2 proved equivalent (T18 by eqy, T31 by a SymbiYosys miter of the loop sequencer), none waived, none open | every row killed or proved, at most two waived | `make mutants-trk` |
+| RTL line and branch coverage over the 33 top-level tests, after listed exclusions | 100% (432 of 432) and 99.8% (651 of 652), 99.1% and 99.2% before | 90% | `make coverage-trk` |
+| cover points of the bank | 46 of 46 hit | every point hit | `make coverage-trk` |
 | block buffer never writes the half being read, and flags an overrun instead | proved by k-induction (depth 4) at 4 channels with blocks of 1 and 4 words and at 48 channels and 128 words, whole bank with free ports | SymbiYosys proof at reduced size | `make formal-trk-buf` |
 | one user of each of the five RAM ports in any cycle | proved by k-induction (depth 4) at the same sizes | SymbiYosys proof at reduced size | `make formal-trk-buf` |
 | every integration handed to the loop engine yields exactly one report, in order, or a counted drop | proved by k-induction (depth 10) at 4 channels and report FIFO depths 4 and 64, loop engine and registers with a free correlator | SymbiYosys proof at reduced size | `make formal-trk-flow` |
 | a START_DONE, STOP_DONE or LATE whose channel is not in its command's state is dropped at once, with no status change, report or error | proved by k-induction (depth 10) at 4 channels and report FIFO depths 4 and 64, loop engine and registers with a free correlator | SymbiYosys proof at reduced size | `make formal-trk-flow` |
 | update rule: no control row read of a channel with an integration offered or under update | proved by k-induction (depth 8) at 4 channels, loop engine with free neighbours | SymbiYosys proof at reduced size | `make formal-trk-flow` |
+| control rows read as one: no command of a channel taken in the cycle of a row grant of that channel or between its row 0 and row 2 grants | proved by k-induction (depth 8) at 4 channels, loop engine with free neighbours | SymbiYosys proof at reduced size | `make formal-trk-flow` |
+| a slot held at the interlock while its channel is stopped reads nothing, and no snapshot goes to a channel that is not running at the TIC | 0 mismatches in trk_gap_held_cmd (165,947 checks) and trk_gap_held_tic (81,652) | interface datasheet 7.1, design specification 3.1 | `make test-trk_gap_held_cmd`, `make test-trk_gap_held_tic` |
 | synthesized netlist started from X | pready and irq low in reset, pready, pslverr and irq known in every cycle after the release, ID read in the first cycle allowed, every register at its header reset value | every control output known after reset | `make test-gl_trk_reset_x` |
 | layout: die and core area | 1.984 mm2 (2,480 x 800 um) and 1.845 mm2 | | `make pnr-trk` |
-| layout: utilization, cells and macros over core | 59.7% | | `make pnr-trk` |
-| layout: standard cells after layout, macros, fill and decap apart | 49,607 | | `make pnr-trk` |
-| layout: hold repair cells among them | 7,368 | | `make pnr-trk` |
-| layout: nets routed, router DRC violations | 49,906 of 49,906, 0 | every net routed, no violation | `make pnr-trk` |
-| layout: worst setup slack, slow and fast corner, clock uncertainty 0.3 ns | +0.997 ns, +4.363 ns | no negative slack | `make pnr-trk` |
-| layout: worst hold slack, slow and fast corner, clock uncertainty 0.3 ns | +0.601 ns, +0.086 ns | no negative slack | `make pnr-trk` |
-| synthesized netlist, one channel at 45 dB-Hz from START over 13 ms, seed 101 | 13 reports, 5 measurement sets and all CHAN_STATUS and CMD_ERR words equal to the model (1,939 checks, 716 s in Icarus beside a layout) | the netlist passes one top-level test | `make test-gl_trk_single` |
+| layout: utilization, cells and macros over core | 59.6% | | `make pnr-trk` |
+| layout: standard cells after layout, macros, fill and decap apart | 49,415 | | `make pnr-trk` |
+| layout: hold repair cells among them | 7,315 | | `make pnr-trk` |
+| layout: nets routed, router DRC violations | 49,716 of 49,716, 0 | every net routed, no violation | `make pnr-trk` |
+| layout: worst setup slack, slow and fast corner, clock uncertainty 0.3 ns | +0.801 ns, +4.306 ns | no negative slack | `make pnr-trk` |
+| layout: worst hold slack, slow and fast corner, clock uncertainty 0.3 ns | +0.584 ns, +0.076 ns | no negative slack | `make pnr-trk` |
+| synthesized netlist, one channel at 45 dB-Hz from START over 13 ms, seed 101 | 13 reports, 5 measurement sets and all CHAN_STATUS and CMD_ERR words equal to the model (1,939 checks, 236 s in Icarus) | the netlist passes one top-level test | `make test-gl_trk_single` |
 
 The performance figures are those of the bit-exact model. They carry over to the RTL as far as the short runs above, in which the RTL matched the model bit for bit.
 
-The cells per unit from `make synth-trk` are listed below, before and after the second area rework and now, after the lanes' unused second accumulator bank was removed and with the correlator queue and loop engine of release 1.3. The coefficient sets moved from the registers unit into rows of the loop state RAM in the second rework.
+The cells per unit from `make synth-trk` are listed below, before and after the second area rework and now, after the lanes' unused second accumulator bank was removed and with the correlator and loop engine of release 1.4. The coefficient sets moved from the registers unit into rows of the loop state RAM in the second rework.
 
 | unit | before | after | now |
 |---|---|---|---|
-| correlator slot control, TIC, snapshot, queue and code generators (ga_trk_corr and its modules outside the lanes) | 12,474 | 7,794 | 8,276 |
-| correlator lanes (ga_trk_corr_lanes and ga_trk_lane_*) | 15,947 | 13,493 | 12,128 |
-| loop engine (ga_trk_loop and its modules) | 14,836 | 13,975 | 14,018 |
-| registers (ga_trk_regs and its modules) | 8,744 | 4,340 | 4,299 |
+| correlator slot control, TIC, snapshot, queue and code generators (ga_trk_corr and its modules outside the lanes) | 12,474 | 7,794 | 8,175 |
+| correlator lanes (ga_trk_corr_lanes and ga_trk_lane_*) | 15,947 | 13,493 | 12,146 |
+| loop engine (ga_trk_loop and its modules) | 14,836 | 13,975 | 13,929 |
+| registers (ga_trk_regs and its modules) | 8,744 | 4,340 | 4,314 |
 | block buffer, reset synchronizer, RAM wrappers | 674 | 674 | 674 |
-| total | 52,675 | 40,276 | 39,395 |
+| total | 52,675 | 40,276 | 39,238 |
 
 The first complete RTL of the bank synthesized to 80,373 cells.
 
@@ -225,27 +227,28 @@ Each line names an open item and its reason.
 - The invariants that close the bank proof encode the current pipeline schedule of the transform engine, so a retimed engine makes the proof undecided (a failure) until they are updated.
 - The specification says a job without a usable capture ends at once with NO_CAPTURE but gives no cycle figure. `make test-top_abort_units` sees the result written 4 cycles after the push, and the tests allow up to 1,000 cycles.
 - RES_* reads reach the 4-wait-state limit of the specification when they meet a result write and a job take, which leaves no margin.
-- The tracking bank synthesizes to 39,395 standard cells against the limit of 30,000 (`make synth-trk`): correlator slot control 8,276, lanes 12,128, loop engine 14,018, registers 4,299. That is 369 cells more than release 1.2, whose RTL lacked the OP bits of the queue's command entries and the wider drop test of the loop engine. Where synthesis put the difference was not traced. Two area reworks were made, and then the lanes' unused second accumulator bank was removed (1,201 cells). The second rework kept each field of a slot's state once, found the one chip change of each word instead of every lane position, moved the coefficient sets into loop state RAM rows and worked the loop engine's queue entries in place. Further steps that were seen but not made: the loop engine's multiplier, CORDIC and divider could share one iterative adder, the correlator's 213-bit queue register could go if the lanes held their integration until it is taken, and the registers unit copies a command that the loop engine could read from the staging registers. Together they are not expected to remove the remaining 9,000 cells.
-- The bank's layout holds 49,607 standard cells against 39,395 at synthesis, 7,368 of them hold repair cells. The flow's KLayout DRC and LVS were not run. The APB read path from the loop state RAM to prdata has the least setup slack (+0.997 ns at the slow corner). The least hold slack is the removal check from the reset synchronizer to a write data flop of the block buffer (+0.086 ns at the fast corner), and the least among flop-to-flop paths is +0.092 ns, from a CMD_FRAC staging flop to its command copy in the registers unit.
+- The tracking bank synthesizes to 39,238 standard cells against the limit of 30,000 (`make synth-trk`): correlator slot control 8,175, lanes 12,146, loop engine 13,929, registers 4,314. Two area reworks were made, and then the lanes' unused second accumulator bank was removed (1,201 cells). The second rework kept each field of a slot's state once, found the one chip change of each word instead of every lane position, moved the coefficient sets into loop state RAM rows and worked the loop engine's queue entries in place. Further steps that were seen but not made: the loop engine's multiplier, CORDIC and divider could share one iterative adder, the correlator's 213-bit queue register could go if the lanes held their integration until it is taken, and the registers unit copies a command that the loop engine could read from the staging registers. Together they are not expected to remove the remaining 9,000 cells.
+- The bank's layout holds 49,415 standard cells against 39,238 at synthesis, 7,315 of them hold repair cells. The flow's KLayout DRC and LVS were not run. The path from the slot's channel register to the TIC value register of the correlator has the least setup slack (+0.801 ns at the slow corner). The least hold slack is +0.076 ns at the fast corner, between two registers of the correlator slot (cmd_inside to the slot action), and the least removal check, from the reset synchronizer into the slot, has +0.142 ns.
 - The performance runs of the tracking bank miss two of their five figures with the example sets (`make accept-trk`): the steady-state carrier phase error is 18.85 deg against 10 deg and the code error 0.0633 chip against 0.05 chip, with 3 of 24 trials not in TRACK within 1.5 s, and TRACK is left in 5 of 20 dynamics trials. The pull-in (95 of 100), fixed-point loss and loss-of-signal figures are met.
 - The 1 ms sets were retuned twice within the loop design formulas of doc/trk_design.rst section 7. The first sets had a four-quadrant FLL, which the navigation bit edges kick by about 13 Hz, and a third-order PLL and second-order FLL in PULL_IN, whose rate integrator winds up during pull-in and makes the tracking PLL slip after TRACK is entered. With them 79 of 100 pull-in trials reached TRACK within 500 ms (`make accept-trk-pullin` before its false-lock check) and the steady-state carrier error was 38.1 deg (`make accept-trk-steady`). The first retune made the FLL two-quadrant and varied the PLL and FLL bandwidths, on copies of the harness with the sets overridden. It brought pull-in to about 95% but left the steady-state carrier error near 38 deg, so it was not kept. The sets of section 7 are the second retune. The 20 ms sets were not changed and are not measured.
 - The 5 pull-in trials that fail are false locks about 500 Hz off the truth from handover errors above 210 Hz, where the two-quadrant FLL of 1 ms integrations has its limit of 250 Hz. The steady-state and dynamics misses come mostly from channels that leave TRACK for PULL_IN. At 35 dB-Hz and 1 ms the phase lock ratio of the lock detector is estimated at about 0.78 against COS_THR of 0.6, so noise or a transient after TRACK is entered can fail 50 consecutive tests, and the lock detector settings were not retuned.
 - The performance runs use the 1 ms sets only, one channel and one signal per trial, noise at the quantizer threshold and a Doppler rate constant from the first sample. The fixed-point loss figure is taken over the trials in which both models reach TRACK within 3 s (19 of 24), because the double-precision model's pull-in differs. The short top-level runs of the scenarios check bit-exactness for 240 ms to 300 ms and do not judge the figures, so the figures carry over to the RTL only as far as those runs.
 - In the error tests a CMD refused with pslverr is counted as a CMD_BUSY refusal from its timing alone, and for channel 47 no command is written between a block handover and the read of its rows with its sample in the block just handed over, because the model always judges it against the later block. The comparison of trk_err_overrun is exact only when every entry pending at the overrun is an integration, which is how that test is built, and trk_gap_ovr_write gives the model the entries that the bank took instead. The saturated accumulator case uses a noiseless 95 dB-Hz signal, because constant input cannot reach the limit.
-- trk_gap_ovr_write reaches an entry withdrawn by an overrun at 33 planned points, but only for the entries of one block pattern and one seed. The drop of a START_DONE, STOP_DONE or LATE out of its command's state is checked by ga_trk_loop_seq_sva in simulation, where trk_gap_lost_cmd and trk_gap_stale_cmd reach it (34 hits, 10 of them in WAIT, `make coverage-trk`), and proved by the report flow harness at 4 channels (`make formal-trk-flow`).
-- trk_gap_stale_cmd gives the model the START after the block of the old command's entry, because the model processes a block at once. The drop of that entry in WAIT is therefore judged at the top level by the test's own checks (CHAN_STATUS after the take, one PULL_IN report at the START's sample, no IDLE report, no CMD_ERR bit) and in the model by its unit test (`make test-trk_model`). A START lands between an INT and the LATE of the next block only in a window of about 9 cycles, and the write placements are fixed offsets, so a retimed RTL makes the test fail on its placement counts until the offsets are updated.
-- A START taken in the cycle in which the correlator's slot of its channel is granted control row 0 is not held off by the interlock, because the pending term of ga_trk_loop_ctl uses the command flag that the loop sequencer registers one cycle after the take. The slot then reads the old carrier and code words from row 0 and the START's rows 1 and 2, and if the START's sample lies in the block being processed, the channel runs that block on the previous words. It needs a slot waiting on the INT that makes its channel LOST and a START whose sample lies in the block being processed, so only a START issued where interface datasheet 5.5 allows either outcome. A scratch simulation outside the suite reached it once, and no test in the suite does. Adding the take of a command of the channel to the pending term would close it, and was not done in this release.
-- A slot that is granted its control rows after its channel went LOST while it waited runs the channel for that block, although design specification 3.1 has a slot of a channel that is not live read nothing. Its INT and command entries are dropped, but in a TIC block its SNAP is processed, so a channel that is no longer running can get measurement words and its written-vector bit, against interface datasheet 7.1. This was found by reading the RTL and is not tested.
-- The snapshot's STATE word is the channel's state when the loop engine processes the SNAP (design specification 4.7), while interface datasheet 7.2 calls it the state when the snapshot was taken. The two differ when the channel changes state between the TIC and the SNAP, for instance LOST by an INT of the same slot, or WAIT after a START taken in between.
+- trk_gap_ovr_write reaches an entry withdrawn by an overrun at 33 planned points, but only for the entries of one block pattern and one seed. The drop of a START_DONE, STOP_DONE or LATE out of its command's state is checked by ga_trk_loop_seq_sva in simulation, where trk_gap_lost_cmd and trk_gap_stale_cmd reach it (27 hits, 13 of them in WAIT, `make coverage-trk`), and proved by the report flow harness at 4 channels (`make formal-trk-flow`).
+- trk_gap_stale_cmd gives the model the START after the block of the old command's entry, because the model processes a block at once. The drop of that entry in WAIT is therefore judged at the top level by the test's own checks (CHAN_STATUS after the take, one PULL_IN report at the START's sample, no IDLE report, no CMD_ERR bit) and in the model by its unit test (`make test-trk_model`). Its third case, a STOP or CONFIG too late whose next slot is held by the INT, counts STARTs taken before the held slot gave up, but on this RTL none is, because a START can only be taken once the update has made the channel LOST. The write placements of trk_gap_stale_cmd and trk_gap_lost_cmd are fixed offsets, and those of trk_gap_held_cmd and trk_cov_interlock are measured on the run's own seed, so a retimed RTL makes these tests fail on their placement counts until the offsets are updated.
+- A slot reads its three control rows as one against commands, which ga_trk_loop_sva and the update rule proof check. For a START this is also ensured by the slot's live test, because a START is taken only for a stopped channel, whose slot asks for no row. A STOP or CONFIG of a running channel writes only rows 1 and 2, and one that is in time has no effect in the block whose slot reads the rows, so reports and NCO words do not change if the rows are read around its take. trk_cov_interlock sweeps a STOP and a CONFIG over the row reads of a running channel, and a fault there is caught by the checkers alone, not by the comparison with the model. Mutants T61 and T62 are killed by those checkers. That rows 1 and 2 follow row 0 in the next two cycles is checked in simulation only, because the update rule proof leaves the correlator free.
+- trk_gap_held_cmd reaches the in-time outcome only with its control write, whose sample lies in the block after the held one. Every START with its sample in the held block comes out too late, because it can only be taken once the update has made the channel LOST, when the held slot has already given up. The model replays each such START both ways, so either outcome would be judged.
+- A probe outside the suite swept STOP and CONFIG over the row reads of running channels, STARTs around the end of a held slot's update and CONFIGs of 48 running channels against the 200-cycle take bound (worst take 64 cycles), and found no fault. Its 48-channel run was not compared with the model, because its own placement put commands where either outcome is allowed, and an overrun or a CTRL.ENABLE clear between the row 0 and row 2 grants was not run.
 - A command still waiting for the loop engine at an overrun is taken after the LOST sweep, in the halted bank. A START then leaves its channel in WAIT with the command outstanding until CTRL.ENABLE is cleared, and a STOP turns a LOST (OVERRUN) channel IDLE. Interface datasheet 5.6 does not say what becomes of such a command. This was found by reading the RTL and was not simulated.
-- The long cover task of the report flow proof took 473 s of its limit of 1,150 s at a load of 6 to 9 (`make formal-trk-flow`, 7 min 55 s in all). It reaches its last cover at step 163 of 166.
+- The long cover task of the report flow proof took 229 s of its limit of 1,150 s in a run beside a layout (`make formal-trk-flow`, 3 min 50 s in all). It reaches its last cover at step 163 of 166.
 - trk_multi eases the phase lock test (COS_THR 100 and a pull-in LOCK_N of 5) so that all 48 channels reach TRACK in its run time, and its second channels on the same signals use 1 ms integrations only. With the example sets several channels took up to 600 ms or did not reach TRACK, in line with the steady-state miss above.
 - trk_traffic checks each register write under traffic against every placement that interface datasheet 3.4 allows, and trk_gap_win_cmd issues commands inside IF_WORD windows and a START within 200 cycles of an IF_WORD or SPACING write, which the model replays with either value. The bank took the value in write order every time, so the other outcome that the datasheet allows was never exercised. Commands inside RPT_EN and TIC_HI windows are not issued, a TIC arm and a COEF write to an unused set are applied where the model puts them, and the update-rule check is paused inside a window.
 - The correlator's snapshot is exact for code words below 2^30 and the lanes need the upper half of the code word at or below 4,369. The code word range of the interface datasheet keeps both. The correlator's checker reads internal signals of the lanes, so a rework of the lanes must update its bind.
 - LOAD.BLOCK with every epoch and the TIC in one block exceeds the design estimate of 7,664 cycles (doc/trk_design.rst section 8), which leaves out the snapshot accesses: 7,645 in `make test-trk_gap_tic_lanes` and up to 7,765 on eleven further seeds of the same test run outside the suite. Every figure is under the 8,192 of one block.
 - The tracking bank proofs leave parts to simulation. The buffer and RAM port proof models the whole bank with free ports but applies reset in the first cycle only, and its covers run on fixed APB and sample traces at 4 channels and one word per block, because a free search did not reach them. The report proof replaces the correlator by free inputs, so the order in which the correlator makes its entries rests on ga_trk_corr_sva in simulation, and it cuts the RAM read data, so the report words read over RPT_LO and RPT_HI rest on ga_trk_regs_sva. The update rule is proved for integrations, and for START_DONE, STOP_DONE, LATE and commands it is checked in simulation only. Both flow proofs run at 4 channels, their covers in a narrowed environment, and DROP_COUNT saturation is never covered. The invariants of all three name internal registers, so an RTL change in those units leaves a proof failing until they are updated.
 - For the buffer and control RAMs, whose ports are shared through an arbiter, the proof shows that one request is served in a cycle. Both units do request in one cycle there, as the covers show. The other three RAMs never see two requests in one cycle.
-- Several cover points of the bank are thin: c_reset_running has 1 hit, c_cmd_state 2, and c_tic_arm_at_copy and c_tic_skipped rest on timing sweeps of trk_cov_tic alone, so a retimed RTL can lose them (the target then fails). The checker cover c_saturate of the lane accumulators (the early in-phase sum at its limit) is never hit, because it needs the early replica held on the code edge, and it is listed but not judged. Two coverage exclusions rest on reasoning, not proof: the two LOAD counters held at their maximum. The divider's zero divisor is the one branch left unreached.
+- Several cover points of the bank are thin: c_reset_running has 1 hit, c_cmd_state 2, c_cmd_take_at_row0 2 (trk_cov_interlock alone), and c_tic_arm_at_copy and c_tic_skipped rest on timing sweeps of trk_cov_tic alone, so a retimed RTL can lose them (the target then fails). The checker cover c_saturate of the lane accumulators (the early in-phase sum at its limit) is never hit, because it needs the early replica held on the code edge, and it is listed but not judged. Two coverage exclusions rest on reasoning, not proof: the two LOAD counters held at their maximum. The divider's zero divisor is the one branch left unreached.
 - The gate-level test of the bank keeps its channel in PULL_IN over 13 ms at one sample per cycle. TRACK, LOST, commands other than START, windows, writes under traffic, overrun and a full FIFO are not run on the netlist. `make synth-trk` fails on its cell limit after it has written the netlist, and `make gl-trk` then simulates that netlist all the same.
 - The tracking model prints a warning when a sample and a CMD write land in the same cycle, because the testbench passes the count of the last sample before that cycle (interface datasheet 5.5) while the model has already taken that cycle's sample. The results are unaffected.
-- `.ci/run` on a clean clone with an empty HOME passed in 44 minutes on 8 cores, with a layout running beside it: lint, elab, all 76 registered tests, coverage and formal of both blocks, and the tracking bank's mutants (29 of 31 killed, 2 proved). That is over the half hour that CI aims at. The acquisition engine's mutant rows run outside CI (`make mutants-acq`), because the engine's RTL has not changed since release 1.0, and they were not run for this release. The time of `make ci` on idle cores was not measured.
+- `.ci/run` on a clean clone with an empty HOME passed in 16 minutes on 8 cores, with the tracking bank's acceptance runs beside it for 2 of them: lint, elab, all 78 registered tests, coverage and formal of both blocks, and the tracking bank's mutants (32 of 34 killed, 2 proved). A run beside a layout took 44 minutes, which is over the half hour that CI aims at. The acquisition engine's mutant rows run outside CI (`make mutants-acq`), because the engine's RTL has not changed since release 1.0, and they were not run for this release.
+- The tracking mutant rows T60 to T63 were written by hand, while the requirements have mutant lines drawn by a script. They put back the old drop rule of the loop engine and the three parts of the interlock change. dv/mutants/run_one counts a row as killed on any FAIL line of its test, so a simulator crash would count as a kill, and it has no wall-clock limit. Every KILLED log of the tracking rows was read after a run of this release and holds a TB FAIL line or an assertion message.
