@@ -18,6 +18,7 @@ export SDC_FILE           = $(GA_ROOT)/syn/trk/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = 1
+export SYNTH_SCRIPT       = $(GA_ROOT)/syn/trk/synth_gate.tcl
 
 # Area first, as for the acquisition engine
 export SYNTH_OPERATIONS_ARGS = -booth
