@@ -95,22 +95,28 @@ PNR_DIR      := $(BUILD)/pnr
 PNR_TRK_DIR  := $(BUILD)/pnr_trk
 PNR_CORES    ?= $(shell nproc)
 
-# $(call pnr_run,top,folder,config)
+# $(call pnr_run,top,folder,config,gate-level target,netlist variable)
+# Both the layout criteria and the cell limit of the layout's own synthesis
+# are reported before either failure stops the run. The gate-level tests
+# then simulate that same netlist.
 define pnr_run
 	rm -rf $(2) && mkdir -p $(2)
 	$(MAKE) -C $(2) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/$(3) NUM_CORES=$(PNR_CORES) finish
-	syn/check_pnr $(2) $(1)
+	syn/check_pnr $(2) $(1); layout=$$?; \
+	syn/report_cells $(2)/reports/ihp-sg13g2/$(1)/base/synth_stat.txt; cells=$$?; \
+	test $$layout -eq 0 && test $$cells -eq 0
+	$(MAKE) $(4) $(5)=$(abspath $(2))/results/ihp-sg13g2/$(1)/base/1_2_yosys.v
 endef
 
 .PHONY: pnr pnr-acq pnr-trk
 pnr: pnr-acq pnr-trk
 
 pnr-acq:
-	$(call pnr_run,ga_acq,$(PNR_DIR),syn/config.mk)
+	$(call pnr_run,ga_acq,$(PNR_DIR),syn/config.mk,gl-acq,GL_NETLIST)
 
 pnr-trk:
-	$(call pnr_run,ga_trk,$(PNR_TRK_DIR),syn/trk/config.mk)
+	$(call pnr_run,ga_trk,$(PNR_TRK_DIR),syn/trk/config.mk,gl-trk,GL_TRK_NETLIST)
 
 # -----------------------------------------------------------------------------
 # Mutants

@@ -72,16 +72,9 @@ GL_TRK_FLAGS   := -g2012 -gno-specify -s tb_gl_trk -I$(GL_TRK_DIR)
 .PHONY: gl-trk gl-trk-build test-gl_trk_reset_x test-gl_trk_single
 gl-trk: test-gl_trk_reset_x test-gl_trk_single
 
-# synth-trk fails on its cell limit (a known issue) after it has written the
-# netlist and its reports. Only that failure lets the gate-level run go on.
 $(GL_TRK_NETLIST): $(GL_TRK_RTL) $(wildcard rtl/include/*.vh) rtl/ga_trk.f syn/trk/config.mk \
-                   syn/trk/constraint.sdc
-	@mkdir -p $(GL_TRK_DIR)
-	@set -o pipefail; \
-	if ! $(MAKE) synth-trk 2>&1 | tee $(GL_TRK_DIR)/synth.txt; then \
-	  grep -q '^total .*limit' $(GL_TRK_DIR)/synth.txt && test -s $@ || exit 1; \
-	  echo "gl: synth-trk is over its cell limit, the netlist is simulated all the same"; \
-	fi
+                   syn/trk/constraint.sdc syn/trk/synth_gate.tcl
+	$(MAKE) synth-trk
 
 # Register offsets and reset values for the testbench, from the header
 $(GL_TRK_DIR)/gl_trk_regs.vh: sw/include/ga_trk_regs.h dv/gl/gl.mk
