@@ -37,4 +37,4 @@ formal-trk-flow:
 	  sed -n "s/.*Reached cover statement in step \([0-9]*\) at [a-z_]*: \(.*\)/$$t \2 \1/p" \
 	    $(TRK_FLOW_DIR)/$$t/logfile.txt; \
 	done | tee $(TRK_FLOW_DIR)/covers.txt; test $${PIPESTATUS[0]} -eq 0
-	@echo "PASS formal-trk-flow (k-induction at depths 8 and 10, covers to step 166)"
+	@echo "PASS formal-trk-flow (k-induction at depths 8 and 10, covers to step 210)"

@@ -53,67 +53,86 @@ module ga_trk_loop_cordic (
   // ---------------------------------------------------------------------------
   // Iterations
   // ---------------------------------------------------------------------------
-  // The turn into the right half plane for a negative IP is one extra step
-  // on the same adders, with x and y cleared on the left, no shift and a
-  // quarter cycle for the angle.
-  reg signed  [  XY_W-1:0] cordic_x_q;
-  reg signed  [  XY_W-1:0] cordic_y_q;
-  reg         [   Z_W-1:0] cordic_z_q;
-  reg         [ITER_W-1:0] cordic_iter_q;
-  reg                      cordic_turn_q;
-  reg                      cordic_busy_q;
-  reg                      cordic_done_q;
+  // Each iteration takes two cycles on one shifter and one adder. The first
+  // cycle forms the new y into a holding register from x, the second the new
+  // x from the old y, with the direction taken from the old y in both. The
+  // turn into the right half plane for a negative IP is one more iteration
+  // with x and y cleared on the left, no shift and a quarter cycle for the
+  // angle. The turn takes its two cycles for every IP and changes nothing
+  // for IP >= 0, so the angle is always ready at the same step and every
+  // update has the same length.
+  reg signed [XY_W-1:0] cordic_x_q;
+  reg signed [XY_W-1:0] cordic_y_q;
+  reg signed [XY_W-1:0] cordic_hold_q;
+  reg [Z_W-1:0] cordic_z_q;
+  reg [ITER_W-1:0] cordic_iter_q;
+  reg cordic_half_q;
+  reg cordic_turn_q;
+  reg cordic_flip_q;
+  reg cordic_busy_q;
+  reg cordic_done_q;
 
-  wire signed [  XY_W-1:0] x_shift = cordic_x_q >>> cordic_iter_q;
-  wire signed [  XY_W-1:0] y_shift = cordic_y_q >>> cordic_iter_q;
-  wire signed [  XY_W-1:0] x_left = cordic_turn_q ? {XY_W{1'b0}} : cordic_x_q;
-  wire signed [  XY_W-1:0] y_left = cordic_turn_q ? {XY_W{1'b0}} : cordic_y_q;
-  wire        [   Z_W-1:0] z_step = cordic_turn_q ? QUARTER : angle(cordic_iter_q);
-  wire                     y_neg = cordic_y_q[XY_W-1];
-  wire                     last_iter = (cordic_iter_q == LAST_ITER) && !cordic_turn_q;
+  wire y_neg = cordic_y_q[XY_W-1];
+  wire signed [XY_W-1:0] shift_in = cordic_half_q ? cordic_y_q : cordic_x_q;
+  wire signed [XY_W-1:0] shifted = shift_in >>> cordic_iter_q;
+  wire signed [XY_W-1:0] left_pick = cordic_half_q ? cordic_x_q : cordic_y_q;
+  wire signed [XY_W-1:0] left_in = cordic_turn_q ? {XY_W{1'b0}} : left_pick;
+  // The new y subtracts for y >= 0, the new x adds.
+  wire subtract = cordic_half_q ? y_neg : ~y_neg;
+  wire [Z_W-1:0] z_step = cordic_turn_q ? QUARTER : angle(cordic_iter_q);
+  wire last_iter = (cordic_iter_q == LAST_ITER) && !cordic_turn_q && cordic_half_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cordic_busy_q <= 1'b0;
       cordic_done_q <= 1'b0;
       cordic_turn_q <= 1'b0;
+      cordic_flip_q <= 1'b0;
+      cordic_half_q <= 1'b0;
       cordic_iter_q <= {ITER_W{1'b0}};
     end else if (cordic_clear) begin
       cordic_busy_q <= 1'b0;
       cordic_done_q <= 1'b0;
       cordic_turn_q <= 1'b0;
+      cordic_half_q <= 1'b0;
       cordic_iter_q <= {ITER_W{1'b0}};
     end else if (cordic_start) begin
       cordic_busy_q <= 1'b1;
       cordic_done_q <= 1'b0;
-      cordic_turn_q <= cordic_ip[23];
+      cordic_turn_q <= 1'b1;
+      cordic_flip_q <= cordic_ip[23];
+      cordic_half_q <= 1'b0;
       cordic_iter_q <= {ITER_W{1'b0}};
     end else if (cordic_busy_q) begin
-      cordic_busy_q <= !last_iter;
-      cordic_done_q <= last_iter;
-      cordic_turn_q <= 1'b0;
-      if (!cordic_turn_q) cordic_iter_q <= cordic_iter_q + 1'b1;
+      cordic_half_q <= ~cordic_half_q;
+      if (cordic_half_q) begin
+        cordic_busy_q <= !last_iter;
+        cordic_done_q <= last_iter;
+        cordic_turn_q <= 1'b0;
+        if (!cordic_turn_q) cordic_iter_q <= cordic_iter_q + 1'b1;
+      end
     end else begin
       cordic_done_q <= 1'b0;
     end
   end
 
-  // One adder per coordinate, with the operand inverted for a subtraction and
-  // the carry in on an extra low bit
-  wire [XY_W:0] x_sum = {x_left, 1'b1} + {({XY_W{y_neg}} ^ y_shift), y_neg};
-  wire [XY_W:0] y_sum = {y_left, 1'b1} + {({XY_W{~y_neg}} ^ x_shift), ~y_neg};
+  wire [XY_W:0] xy_sum = {left_in, 1'b1} + {({XY_W{subtract}} ^ shifted), subtract};
   wire [ Z_W:0] z_sum = {cordic_z_q, 1'b1} + {({Z_W{y_neg}} ^ z_step), y_neg};
-  wire          sum_unused = ^{x_sum[0], y_sum[0], z_sum[0]};
+  wire          sum_unused = ^{xy_sum[0], z_sum[0]};
 
   always @(posedge clk) begin
     if (cordic_start) begin
       cordic_x_q <= {{(XY_W - 24) {cordic_ip[23]}}, cordic_ip};
       cordic_y_q <= {{(XY_W - 24) {cordic_qp[23]}}, cordic_qp};
       cordic_z_q <= ROUND;
-    end else if (cordic_busy_q) begin
-      cordic_x_q <= x_sum[XY_W:1];
-      cordic_y_q <= y_sum[XY_W:1];
-      cordic_z_q <= z_sum[Z_W:1];
+    end else if (cordic_busy_q && (cordic_flip_q || !cordic_turn_q)) begin
+      if (cordic_half_q) begin
+        cordic_x_q <= xy_sum[XY_W:1];
+        cordic_y_q <= cordic_hold_q;
+        cordic_z_q <= z_sum[Z_W:1];
+      end else begin
+        cordic_hold_q <= xy_sum[XY_W:1];
+      end
     end
   end
 

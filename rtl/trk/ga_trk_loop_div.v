@@ -52,9 +52,12 @@ module ga_trk_loop_div (
   // ---------------------------------------------------------------------------
   // Sign and clamp
   // ---------------------------------------------------------------------------
+  // With |n| at most s, the first step sets the top bit only for |n| = s,
+  // and the remainder is then zero. A zero divisor keeps setting bits after
+  // it, so the two top bits of the quotient flag s = 0 without a compare.
   wire [QUOT_W-1:0] quot_mag = div_part_q[QUOT_W-1] ? QUOT_MAX : div_part_q;
   wire [QUOT_W-1:0] quot_signed = div_num[NUM_W-1] ? (~quot_mag + 1'b1) : quot_mag;
-  wire              den_zero = (div_den == {NUM_W{1'b0}});
+  wire              den_zero = div_part_q[QUOT_W-1] & div_part_q[QUOT_W-2];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -68,9 +68,6 @@ module ga_trk_loop_path (
   // Coefficient rows of the loop state RAM, word w of set s at 192 + 8 s + w
   localparam [AW-SET_W-CF_WORD_W-1:0] CF_BASE = 3'b110;
   localparam [CF_WORD_W-1:0] CF_W3 = 3'd3;
-  localparam [CF_WORD_W-1:0] CF_W4 = 3'd4;
-  localparam [CF_WORD_W-1:0] CF_W5 = 3'd5;
-  localparam [CF_WORD_W-1:0] CF_W6 = 3'd6;
 
   // Fields of a coefficient word, from bit 0 of its row
   localparam integer CW_SPACING = GA_TRK_CF_SPACING - 96;
@@ -100,23 +97,6 @@ module ga_trk_loop_path (
   localparam signed [ALU_W-1:0] CODE_MAX = {{(ALU_W - WORD_W) {1'b0}}, GA_TRK_CODE_MAX};
 
   // ---------------------------------------------------------------------------
-  // Helpers
-  // ---------------------------------------------------------------------------
-  function [ALU_W-1:0] sat48;
-    input [ALU_W-1:0] value;
-    begin
-      if (value[ALU_W-1:INTEG_W-1] == 3'b000 || value[ALU_W-1:INTEG_W-1] == 3'b111) begin
-        sat48 = value;
-      end else if (value[ALU_W-1]) begin
-        sat48 = {{3{1'b1}}, {(INTEG_W - 1) {1'b0}}};
-      end else begin
-        sat48 = {{3{1'b0}}, {(INTEG_W - 1) {1'b1}}};
-      end
-    end
-  endfunction
-
-
-  // ---------------------------------------------------------------------------
   // Microcode
   // ---------------------------------------------------------------------------
   wire       uc_rd;
@@ -134,14 +114,16 @@ module ga_trk_loop_path (
   wire       uc_sat;
   wire       uc_left_acc;
   wire       uc_left_tmp;
-  wire [9:0] uc_src;
+  wire [8:0] uc_src;
   wire       uc_sh_1;
   wire       uc_sh_16;
   wire       uc_sh_lock;
   wire       uc_sh_gain;
+  wire       uc_sh_8;
   wire       uc_neg;
   wire       uc_round;
   wire [2:0] uc_term;
+  wire       uc_mac_go;
   wire [9:0] uc_mac;
   wire       uc_gain_hi;
 
@@ -174,9 +156,11 @@ module ga_trk_loop_path (
       .uc_sh_16    (uc_sh_16),
       .uc_sh_lock  (uc_sh_lock),
       .uc_sh_gain  (uc_sh_gain),
+      .uc_sh_8     (uc_sh_8),
       .uc_neg      (uc_neg),
       .uc_round    (uc_round),
       .uc_term     (uc_term),
+      .uc_mac_go   (uc_mac_go),
       .uc_mac      (uc_mac),
       .uc_gain_hi  (uc_gain_hi)
   );
@@ -207,16 +191,10 @@ module ga_trk_loop_path (
   reg                  cordic_seen_q;
   reg                  div_seen_q;
 
-  // Coefficient fields held for one update
+  // Fields of coefficient word 3 held for one update
   reg  [          4:0] cf_spacing_q;
   reg                  cf_fll_2q_q;
   reg  [          2:0] cf_lshift_q;
-  reg  [ SHIFTS_W-1:0] cf_shifts_q;
-  reg  [          4:0] cf_sd2_q;
-  reg  [          7:0] cf_cos_thr_q;
-  reg  [          7:0] cf_lock_n_q;
-  reg  [          7:0] cf_lost_n_q;
-  reg  [         15:0] cf_pwr_thr_q;
 
   // ---------------------------------------------------------------------------
   // Coefficient reads
@@ -240,23 +218,10 @@ module ga_trk_loop_path (
 
   always @(posedge clk) begin
     if (cf_read) cf_word_q <= cf_word;
-    if (cf_cap_q) begin
-      case (cf_word_q)
-        CF_W3: begin
-          cf_spacing_q <= path_ram_rdata[CW_SPACING+:5];
-          cf_fll_2q_q  <= path_ram_rdata[CW_FLL_2Q];
-          cf_lshift_q  <= path_ram_rdata[CW_LSHIFT+:3];
-        end
-        CF_W4:   cf_shifts_q <= path_ram_rdata[SHIFTS_W-1:0];
-        CF_W5: begin
-          cf_sd2_q     <= path_ram_rdata[CW_SD2+:5];
-          cf_cos_thr_q <= path_ram_rdata[CW_COS_THR+:8];
-          cf_lock_n_q  <= path_ram_rdata[CW_LOCK_N+:8];
-          cf_lost_n_q  <= path_ram_rdata[CW_LOST_N+:8];
-        end
-        CF_W6:   cf_pwr_thr_q <= path_ram_rdata[15:0];
-        default: ;
-      endcase
+    if (cf_cap_q && cf_word_q == CF_W3) begin
+      cf_spacing_q <= path_ram_rdata[CW_SPACING+:5];
+      cf_fll_2q_q  <= path_ram_rdata[CW_FLL_2Q];
+      cf_lshift_q  <= path_ram_rdata[CW_LSHIFT+:3];
     end
   end
 
@@ -270,11 +235,17 @@ module ga_trk_loop_path (
     end
   end
 
-  // The gain of a pass is the RAM output of the read one step before.
+  // Gains, shifts, COS_THR, PWR_THR, LOCK_N and LOST_N are the RAM output of
+  // the read one step before. Word 4 holds the shifts of the first six gain
+  // terms and word 5 that of the seventh.
   wire [15:0] coef_gain = uc_gain_hi ? path_ram_rdata[31:16] : path_ram_rdata[15:0];
   wire [15:0] aid_half = uc_gain_hi ? AID_HI : AID_LO;
-  wire [SHIFTS_W+4:0] shift_fields = {cf_sd2_q, cf_shifts_q};
+  wire [SHIFTS_W+4:0] shift_fields = {path_ram_rdata[CW_SD2+:5], path_ram_rdata[SHIFTS_W-1:0]};
   wire [4:0] coef_shift = shift_fields[uc_term*5+:5];
+  wire [7:0] coef_cos_thr = path_ram_rdata[CW_COS_THR+:8];
+  wire [7:0] coef_lock_n = path_ram_rdata[CW_LOCK_N+:8];
+  wire [7:0] coef_lost_n = path_ram_rdata[CW_LOST_N+:8];
+  wire [15:0] coef_pwr_thr = path_ram_rdata[15:0];
 
   assign spacing = cf_spacing_q;
 
@@ -341,8 +312,8 @@ module ga_trk_loop_path (
       mac_a = {int_qs_q[ANGLE_W-1], int_qs_q};
       mac_b = {int_qs_q[ANGLE_W-1], int_qs_q};
     end
-    if (uc_mac[5] || uc_mac[6] || uc_mac[7]) mac_a = {9'd0, cf_cos_thr_q};
-    if (uc_mac[5]) mac_b = {1'b0, ls_q[15:0]};
+    if (uc_mac[5] || uc_mac[6] || uc_mac[7]) mac_a = {9'd0, coef_cos_thr};
+    if (uc_mac[5]) mac_b = {1'b0, acc_q[15:0]};
     if (uc_mac[6]) mac_b = {1'b0, ls_q[31:16]};
     if (uc_mac[7]) mac_b = {{(MUL_W - HI_W) {fp_hi_q[HI_W-1]}}, fp_hi_q};
     if (uc_mac[8] || uc_mac[9]) mac_a = {1'b0, aid_half};
@@ -354,9 +325,11 @@ module ga_trk_loop_path (
 
   ga_trk_loop_mac u_mac (
       .clk     (clk),
+      .rst_n   (rst_n),
+      .mac_go  (uc_mac_go),
       .mac_a_s0(mac_a),
       .mac_b_s0(mac_b),
-      .mac_p_s3(mac_p)
+      .mac_p   (mac_p)
   );
 
   // ---------------------------------------------------------------------------
@@ -364,6 +337,8 @@ module ga_trk_loop_path (
   // ---------------------------------------------------------------------------
   // One 50-bit adder after one arithmetic shifter. A gain term rounds by the
   // carry in, since (p + 2^(S-1)) >>> S equals (p >>> S) plus bit S-1 of p.
+  // The shifter carries one guard bit below x, which holds bit S-1 after the
+  // shift and 0 for S = 0.
   // TMP only holds fd', the carrier difference or the aiding, so it keeps 36
   // bits and is sign-extended on the left input.
   reg  [ALU_W-1:0] alu_x;
@@ -380,11 +355,10 @@ module ga_trk_loop_path (
     if (uc_src[2]) alu_x = alu_x | {{(ALU_W - INTEG_W) {ls_q[INTEG_W-1]}}, ls_q[INTEG_W-1:0]};
     if (uc_src[3]) alu_x = alu_x | fd_ext;
     if (uc_src[4]) alu_x = alu_x | fp_ext;
-    if (uc_src[5]) alu_x = alu_x | {fd_ext[ALU_W-9:0], 8'd0};
-    if (uc_src[6]) alu_x = alu_x | {{(ALU_W - WORD_W) {1'b0}}, regs_if_word};
-    if (uc_src[7]) alu_x = alu_x | {{(ALU_W - WORD_W) {1'b0}}, carr_q};
-    if (uc_src[8]) alu_x = alu_x | {{(ALU_W - WORD_W) {1'b0}}, code_q};
-    if (uc_src[9]) alu_x = alu_x | CODE_NOM;
+    if (uc_src[5]) alu_x = alu_x | {{(ALU_W - WORD_W) {1'b0}}, regs_if_word};
+    if (uc_src[6]) alu_x = alu_x | {{(ALU_W - WORD_W) {1'b0}}, carr_q};
+    if (uc_src[7]) alu_x = alu_x | {{(ALU_W - WORD_W) {1'b0}}, code_q};
+    if (uc_src[8]) alu_x = alu_x | CODE_NOM;
   end
 
   always @(*) begin
@@ -396,23 +370,28 @@ module ga_trk_loop_path (
   always @(*) begin
     alu_amount = 5'd0;
     if (uc_sh_1) alu_amount = 5'd1;
+    if (uc_sh_8) alu_amount = 5'd8;
     if (uc_sh_16) alu_amount = 5'd16;
     if (uc_sh_lock) alu_amount = {2'b00, cf_lshift_q};
     if (uc_sh_gain) alu_amount = coef_shift;
   end
 
-  wire [ALU_W-1:0] alu_y = $signed(alu_x) >>> alu_amount;
-  wire [      5:0] round_bit = {1'b0, coef_shift} - 1'b1;
-  wire             alu_cin = uc_neg | (uc_round & (coef_shift != 5'd0) & mac_p[round_bit]);
+  wire [ALU_W:0] alu_guard = $signed({alu_x, 1'b0}) >>> alu_amount;
+  wire [ALU_W-1:0] alu_y = alu_guard[ALU_W:1];
+  wire alu_cin = uc_neg | (uc_round & alu_guard[0]);
   // The carry in rides on an extra low bit, so the sum is one two-input adder.
-  wire [  ALU_W:0] alu_carry = {alu_left, 1'b1} + {alu_y ^ {ALU_W{uc_neg}}, alu_cin};
+  wire [ALU_W:0] alu_carry = {alu_left, 1'b1} + {alu_y ^ {ALU_W{uc_neg}}, alu_cin};
   wire [ALU_W-1:0] alu_sum = alu_carry[ALU_W:1];
 
+  // A saturating step passes acc through the ALU and replaces it by the limit
+  // of its sign when bits 49 to 47 differ.
+  wire             acc_over = uc_sat & (acc_q[ALU_W-1:INTEG_W-1] != 3'b000) &
+      (acc_q[ALU_W-1:INTEG_W-1] != 3'b111);
+  wire [ALU_W-1:0] acc_limit = {{3{acc_q[ALU_W-1]}}, {(INTEG_W - 1) {~acc_q[ALU_W-1]}}};
+
   always @(posedge clk) begin
-    if (uc_sat) begin
-      acc_q <= sat48(acc_q);
-    end else if (uc_acc_we) begin
-      acc_q <= alu_sum;
+    if (uc_acc_we) begin
+      acc_q <= acc_over ? acc_limit : alu_sum;
     end
     if (uc_tmp_we) begin
       tmp_q <= alu_sum[LOCK_W-1:0];
@@ -431,8 +410,8 @@ module ga_trk_loop_path (
   wire [CNT_W-1:0] weak_next = pwr_fail_q ? weak_inc : {CNT_W{1'b0}};
   wire lock_count = sel_track ? ~phase_pass_q : phase_pass_q;
   wire [CNT_W-1:0] lock_next = lock_count ? lock_inc : {CNT_W{1'b0}};
-  wire go_lost = (cf_lost_n_q != 8'd0) && (weak_next >= cf_lost_n_q);
-  wire go_flip = (lock_next >= cf_lock_n_q);
+  wire go_lost = (coef_lost_n != 8'd0) && (weak_next >= coef_lost_n);
+  wire go_flip = (lock_next >= coef_lock_n);
   wire [CNT_W-1:0] lock_new = go_lost ? lock_old : (go_flip ? {CNT_W{1'b0}} : lock_next);
 
   assign lost = lost_q;
@@ -490,7 +469,7 @@ module ga_trk_loop_path (
     if (uc_cap_filt) begin
       fd_hi_q    <= tmp_q[32+:HI_W];
       fp_hi_q    <= acc_q[32+:HI_W];
-      pwr_fail_q <= ($signed(fp_new) < $signed({16'd0, cf_pwr_thr_q, 4'd0}));
+      pwr_fail_q <= ($signed(fp_new) < $signed({16'd0, coef_pwr_thr, 4'd0}));
     end
     if (uc_cap_phase) phase_pass_q <= ~acc_q[ALU_W-1];
     if (uc_cap_carr) carr_q <= acc_q[16+:WORD_W];

@@ -16,7 +16,7 @@ cover_c4   cover c4
 prove: mode prove
 prove: depth 8
 cover: mode cover
-cover: depth 140
+cover: depth 170
 cover: skip 100
 timeout 300
 vcd_sim on

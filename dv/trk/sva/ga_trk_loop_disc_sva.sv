@@ -26,7 +26,7 @@ module ga_trk_loop_disc_sva (
     input logic        div_done
 );
 
-  localparam int CORDIC_MAX = 17;
+  localparam int CORDIC_MAX = 33;
   localparam int DIV_MAX = 17;
   localparam real TWO_PI = 6.283185307179586;
   localparam real LSB_PER_RAD = 65536.0 / TWO_PI;

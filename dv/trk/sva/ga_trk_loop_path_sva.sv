@@ -12,11 +12,17 @@ module ga_trk_loop_path_sva (
     input logic       cmd_start,
     input logic       uc_rd,
     input logic       uc_wr,
+    input logic [1:0] uc_row,
     input logic       uc_cf,
     input logic [2:0] uc_cf_word,
     input logic       space_read,
+    input logic       uc_mac_go,
     input logic [9:0] uc_mac,
+    input logic       uc_acc_we,
+    input logic       uc_tmp_we,
+    input logic [8:0] uc_src,
     input logic       uc_sh_gain,
+    input logic [2:0] uc_term,
     input logic       uc_sh_lock,
     input logic       uc_cap_filt,
     input logic       uc_cap_row2,
@@ -49,10 +55,29 @@ module ga_trk_loop_path_sva (
   // ---------------------------------------------------------------------------
   // Coefficient words seen in this update
   // ---------------------------------------------------------------------------
-  // Words 3 to 6 must have been captured before any step uses their fields.
+  // Word 3 must have been captured before any step uses its fields.
   logic [6:3] sva_seen;
   logic sva_row2;
   int unsigned sva_wait_run;
+
+  // A product is ready from the fifth cycle after its pass until the first
+  // cycle of the next pass has written the product register.
+  logic [4:1] sva_go;
+  logic       sva_p_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_go      <= '0;
+      sva_p_ready <= 1'b0;
+    end else begin
+      sva_go <= {sva_go[3:1], uc_mac_go};
+      if (sva_go[1]) begin
+        sva_p_ready <= 1'b0;
+      end else if (sva_go[4]) begin
+        sva_p_ready <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,13 +132,46 @@ module ga_trk_loop_path_sva (
   assert property (@(posedge clk) disable iff (!sva_rst_n)
       sva_gain_pass |-> $past(sva_cf_read && path_ram_addr[2:0] <= 3'd3));
 
-  a_shift_seen :
+  // The multiplier holds its operands for four cycles.
+  a_pass_spacing :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
-      !(sva_micro && uc_sh_gain) || (sva_seen[4] && sva_seen[5]));
+      uc_mac_go |=> !uc_mac_go [* 3]);
+
+  a_pass_micro :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      !uc_mac_go || sva_micro);
+
+  a_product_ready :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      !(sva_micro && uc_src[0] && (uc_acc_we || uc_tmp_we)) || sva_p_ready);
+
+  // Fields other than those of word 3 are used straight from the RAM output,
+  // so the step before each use reads their word: word 4 or 5 for a gain
+  // shift, word 5 for COS_THR, LOCK_N and LOST_N, word 6 for PWR_THR.
+  wire [2:0] sva_shift_word = (uc_term == 3'd6) ? 3'd5 : 3'd4;
+  wire sva_cos_pass = sva_micro && (uc_mac[5] || uc_mac[6] || uc_mac[7]);
+  wire sva_limit_use = micro_int && uc_wr && (uc_row == 2'd1);
+
+  a_shift_read :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      (sva_micro && uc_sh_gain) |->
+      $past(sva_cf_read) && ($past(path_ram_addr[2:0]) == sva_shift_word));
+
+  a_cos_read :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      sva_cos_pass |-> $past(sva_cf_read && path_ram_addr[2:0] == 3'd5));
+
+  a_limit_read :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      sva_limit_use |-> $past(sva_cf_read && path_ram_addr[2:0] == 3'd5));
+
+  a_power_read :
+  assert property (@(posedge clk) disable iff (!sva_rst_n)
+      (micro_int && uc_cap_filt) |-> $past(sva_cf_read && path_ram_addr[2:0] == 3'd6));
 
   a_lock_seen :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
-      !(micro_int && (uc_sh_lock || uc_cap_filt)) || (sva_seen[3] && sva_seen[6]));
+      !(micro_int && uc_sh_lock) || sva_seen[3]);
 
   a_spacing_seen :
   assert property (@(posedge clk) disable iff (!sva_rst_n)
@@ -139,11 +197,17 @@ bind ga_trk_loop_path ga_trk_loop_path_sva u_sva (
     .cmd_start     (cmd_start),
     .uc_rd        (uc_rd),
     .uc_wr        (uc_wr),
+    .uc_row       (uc_row),
     .uc_cf        (uc_cf),
     .uc_cf_word   (uc_cf_word),
     .space_read   (space_read),
+    .uc_mac_go    (uc_mac_go),
     .uc_mac       (uc_mac),
+    .uc_acc_we    (uc_acc_we),
+    .uc_tmp_we    (uc_tmp_we),
+    .uc_src       (uc_src),
     .uc_sh_gain   (uc_sh_gain),
+    .uc_term      (uc_term),
     .uc_sh_lock   (uc_sh_lock),
     .uc_cap_filt  (uc_cap_filt),
     .uc_cap_row2  (uc_cap_row2),

@@ -1701,14 +1701,14 @@ class trk_tests_gap extends trk_tests_mut;
   // the engine's work on the entry, before its first row write. A
   // START_DONE or STOP_DONE writes its last row 2 to 5 cycles after it
   // starts and is taken in the cycle after, so delays 6 and 7 land after the
-  // take. An INT is taken at step 2 and writes its rows about 68 cycles
+  // take. An INT is taken at step 2 and writes its rows about 92 cycles
   // after it starts. The delays between meet the last row write of a
   // START_DONE, STOP_DONE or LATE.
   // verilog_format: off
   localparam int WR_PLAN_TYPE [33] = '{1, 1, 1, 1, 1, 1, 0, 0, 0, 0,  0,  0,  2, 2, 2,
                                        1, 1, 1, 1, 1, 2, 2, 2, 2, 2,  2,  3,  3, 3, 3,
                                        3, 3, 3};
-  localparam int WR_PLAN_DELAY[33] = '{0, 0, 0, 0, 6, 7, 0, 1, 2, 66, 67, 68, 0, 0, 7,
+  localparam int WR_PLAN_DELAY[33] = '{0, 0, 0, 0, 6, 7, 0, 1, 2, 90, 91, 92, 0, 0, 7,
                                        1, 2, 3, 4, 5, 1, 2, 3, 4, 5,  6,  0,  1, 2, 3,
                                        4, 5, 6};
   // verilog_format: on
