@@ -27,10 +27,5 @@ rtl/trk/ga_trk_loop_seq.v
 rtl/trk/ga_trk_loop_status.v
 rtl/trk/ga_trk_loop_ucode.v
 rtl/trk/ga_trk_loop.v
-rtl/trk/ga_trk_regs_apb.v
-rtl/trk/ga_trk_regs_cmd.v
-rtl/trk/ga_trk_regs_coef.v
-rtl/trk/ga_trk_regs_config.v
-rtl/trk/ga_trk_regs_store.v
 rtl/trk/ga_trk_regs.v
 rtl/trk/ga_trk.v

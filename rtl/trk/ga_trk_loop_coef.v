@@ -71,8 +71,11 @@ module ga_trk_loop_coef (
   assign loop_st_ram_we = path_ram_en ? path_ram_we : (port_write | clear_q);
   assign loop_st_ram_addr  = path_ram_en ? path_ram_addr :
       {CF_BASE, (clear_q ? clear_row_q : regs_cf_addr)};
-  assign loop_st_ram_wdata = path_ram_en ? path_ram_wdata :
-      {32'd0, (clear_q ? 32'd0 : regs_cf_wdata)};
+  // Only bits 31:0 of a coefficient row are ever read, so the upper half of
+  // the write data comes from the engine alone.
+  assign loop_st_ram_wdata[DW-1:32] = path_ram_wdata[DW-1:32];
+  assign loop_st_ram_wdata[31:0] = path_ram_en ? path_ram_wdata[31:0] :
+                                   (clear_q ? 32'd0 : regs_cf_wdata);
 
   wire coef_unused = ^loop_st_ram_rdata[DW-1:32];
 

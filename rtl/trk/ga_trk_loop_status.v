@@ -28,6 +28,7 @@ module ga_trk_loop_status #(
   localparam integer STATE_W = GA_TRK_STATE_W;
   localparam integer REASON_W = GA_TRK_REASON_W;
   localparam integer CODE_W = 4;
+  localparam integer REST_W = CODE_W - 1;
   localparam integer LAST_CHAN_I = CHANNELS - 1;
   localparam [CHAN_W-1:0] LAST_CHAN = LAST_CHAN_I[CHAN_W-1:0];
   localparam [CODE_W-1:0] CODE_IDLE = 4'b0000;
@@ -66,40 +67,41 @@ module ga_trk_loop_status #(
   // ---------------------------------------------------------------------------
   // Per-channel codes
   // ---------------------------------------------------------------------------
+  // Bit 3 of every code is kept in one vector that is the loop_live port
+  // itself, and bits 2:0 in another. A wire that holds a whole code would
+  // alias part of the port, which costs a buffer per channel.
   wire [CODE_W-1:0] st_code = encode(st_state, st_reason, st_outst);
-  wire [CODE_W*CHANNELS-1:0] ch_code;
+  reg [CHANNELS-1:0] live_q;
+  reg [REST_W*CHANNELS-1:0] rest_q;
 
   genvar gc;
   generate
     for (gc = 0; gc < CHANNELS; gc = gc + 1) begin : g_chan
-      reg [CODE_W-1:0] code_q;
-
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          code_q <= CODE_IDLE;
+          {live_q[gc], rest_q[gc*REST_W+:REST_W]} <= CODE_IDLE;
         end else if (status_clear) begin
-          code_q <= CODE_IDLE;
+          {live_q[gc], rest_q[gc*REST_W+:REST_W]} <= CODE_IDLE;
         end else if (st_we && st_chan == gc) begin
-          code_q <= st_code;
+          {live_q[gc], rest_q[gc*REST_W+:REST_W]} <= st_code;
         end
       end
-
-      assign ch_code[gc*CODE_W+:CODE_W] = code_q;
-      assign loop_live[gc] = code_q[3];
     end
   endgenerate
+
+  assign loop_live = live_q;
 
   // ---------------------------------------------------------------------------
   // Read ports
   // ---------------------------------------------------------------------------
-  wire [CODE_W-1:0] sel_code = ch_code[sel_chan*CODE_W+:CODE_W];
+  wire [CODE_W-1:0] sel_code = {live_q[sel_chan], rest_q[sel_chan*REST_W+:REST_W]};
 
   assign sel_state  = code_state(sel_code[CODE_W-1:1]);
   assign sel_reason = sel_code[3] ? GA_TRK_RS_NONE : sel_code[1:0];
   assign sel_outst  = sel_code[3] & sel_code[0];
 
   wire                st_read_ok = (regs_st_chan <= LAST_CHAN);
-  wire [  CODE_W-1:0] st_read = ch_code[regs_st_chan*CODE_W+:CODE_W];
+  wire [  CODE_W-1:0] st_read = {live_q[regs_st_chan], rest_q[regs_st_chan*REST_W+:REST_W]};
   wire [REASON_W-1:0] st_read_reason = st_read[3] ? GA_TRK_RS_NONE : st_read[1:0];
 
   wire [ STATE_W-1:0] st_read_state = code_state(st_read[CODE_W-1:1]);

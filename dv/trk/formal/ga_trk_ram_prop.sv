@@ -100,7 +100,7 @@ bind ga_trk ga_trk_ram_prop u_ram_prop (
     .path_ram_en      (u_loop.path_ram_en),
     .coef_gnt         (loop_cf_gnt),
     .coef_clear       (u_loop.u_coef.clear_q),
-    .regs_read        (u_regs.u_store.regs_rd_s2),
+    .regs_read        (u_regs.regs_rd_s2),
     .regs_push        (u_regs.regs_push),
-    .regs_meas        (u_regs.u_store.regs_out_meas)
+    .regs_meas        (u_regs.regs_out_meas)
 );

@@ -19,7 +19,7 @@ prove: mode prove
 prove: depth 10
 cover: mode cover
 short: depth 40
-long: depth 166
+long: depth 210
 # Long runs check from step 160 only, because the checks below step 163,
 # where the first prompt report can be dropped, take most of the time.
 long: skip 160
@@ -44,8 +44,7 @@ sources = " ".join(["ga_trk_loop_status.v", "ga_trk_loop_seq.v", "ga_trk_loop_ct
                     "ga_trk_loop_disc.v", "ga_trk_loop_cordic.v", "ga_trk_loop_div.v",
                     "ga_trk_loop_mac.v", "ga_trk_loop_ucode.v", "ga_trk_loop_path.v",
                     "ga_trk_loop_coef.v", "ga_trk_loop.v",
-                    "ga_trk_regs_apb.v", "ga_trk_regs_cmd.v", "ga_trk_regs_coef.v",
-                    "ga_trk_regs_config.v", "ga_trk_regs_store.v", "ga_trk_regs.v",
+                    "ga_trk_regs.v",
                     "report_flow_prop.sv", "report_flow_formal.sv"])
 defines = ""
 if "cover" in tags:
@@ -73,11 +72,6 @@ opt_clean
 ../../../rtl/trk/ga_trk_loop_path.v
 ../../../rtl/trk/ga_trk_loop_coef.v
 ../../../rtl/trk/ga_trk_loop.v
-../../../rtl/trk/ga_trk_regs_apb.v
-../../../rtl/trk/ga_trk_regs_cmd.v
-../../../rtl/trk/ga_trk_regs_coef.v
-../../../rtl/trk/ga_trk_regs_config.v
-../../../rtl/trk/ga_trk_regs_store.v
 ../../../rtl/trk/ga_trk_regs.v
 report_flow_prop.sv
 report_flow_formal.sv

@@ -398,8 +398,8 @@ module report_flow_formal #(
   // ---------------------------------------------------------------------------
   // Invariants
   // ---------------------------------------------------------------------------
-  wire [6:0] fifo_wr = u_regs.u_store.regs_fifo_wr_q;
-  wire [6:0] fifo_rd = u_regs.u_store.regs_fifo_rd_q;
+  wire [6:0] fifo_wr = u_regs.regs_fifo_wr_q;
+  wire [6:0] fifo_rd = u_regs.regs_fifo_rd_q;
   wire [6:0] fifo_used = fifo_wr - fifo_rd;
 
   always @(posedge clk) begin
@@ -428,20 +428,20 @@ module report_flow_formal #(
       inv_eng_chan : assert (eng_chan < CHANNELS);
       inv_ovr_chan : assert (eng_state != ENG_OVR || u_loop.u_seq.ovr_chan_q < CHANNELS);
       inv_cmd_chan :
-      assert (!u_regs.u_cmd.regs_cmd_valid_q || u_regs.u_cmd.regs_cmd_chan_q < CHANNELS);
+      assert (!u_regs.regs_cmd_valid_q || u_regs.regs_cmd_chan_q < CHANNELS);
       inv_cmd_check :
-      assert (!apb_hold_q || u_regs.u_cmd.regs_op_bad_q ==
+      assert (!apb_hold_q || u_regs.regs_op_bad_q ==
                               ((pwdata[1:0] == GA_TRK_OP_NONE) || (pwdata[13:8] >= CHANNELS)));
       inv_entry_chan : assert (!entry_held || corr_q_chan == eng_chan);
       inv_entry_type : assert (!entry_held || entry_type_ok);
       inv_ovr_state : assert (eng_state != ENG_OVR || u_loop.u_seq.ovr_halt_q);
       inv_ovr_req : assert (!u_loop.u_seq.ovr_req_q || u_loop.u_seq.ovr_halt_q);
       inv_halted : assert (u_prop.halted_q == u_loop.u_seq.ovr_halt_q);
-      inv_enables : assert (u_prop.enable_q[CHANNELS-1:0] == ~u_regs.u_config.regs_rpt_off_q);
+      inv_enables : assert (u_prop.enable_q[CHANNELS-1:0] == ~u_regs.regs_rpt_off_q);
       inv_fifo_bound : assert (u_prop.count_q <= FIFO_DEPTH);
       inv_fifo_used : assert (fifo_used == u_prop.count_q);
       inv_fifo_tail : assert (fifo_wr[INDEX_W-1:0] == u_prop.tail_q);
-      inv_drops : assert (u_prop.drops_q == u_regs.u_config.regs_drop_q);
+      inv_drops : assert (u_prop.drops_q == u_regs.regs_drop_q);
     end
   end
 
@@ -484,7 +484,7 @@ module report_flow_formal #(
   genvar chan;
   generate
     for (chan = 0; chan < CHANNELS; chan = chan + 1) begin : g_code
-      wire [3:0] code = u_loop.u_status.g_chan[chan].code_q;
+      wire [3:0] code = {u_loop.u_status.live_q[chan], u_loop.u_status.rest_q[3*chan+:3]};
       reg  [3:0] code_before;
 
       always @(posedge clk) code_before <= code;

@@ -85,7 +85,7 @@ module ga_trk_regs_apb_sva (
 
 endmodule
 
-bind ga_trk_regs_apb ga_trk_regs_apb_sva u_sva (
+bind ga_trk_regs ga_trk_regs_apb_sva u_apb_sva (
     .clk          (clk),
     .rst_n        (rst_n),
     .paddr        (paddr),

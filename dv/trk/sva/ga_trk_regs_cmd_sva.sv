@@ -53,9 +53,9 @@ module ga_trk_regs_cmd_sva #(
 
 endmodule
 
-bind ga_trk_regs_cmd ga_trk_regs_cmd_sva #(
+bind ga_trk_regs ga_trk_regs_cmd_sva #(
     .CHANNELS(CHANNELS)
-) u_sva (
+) u_cmd_sva (
     .clk              (clk),
     .rst_n            (rst_n),
     .pwdata           (pwdata),

@@ -77,7 +77,7 @@ module ga_trk_regs_coef_sva (
 
 endmodule
 
-bind ga_trk_regs_coef ga_trk_regs_coef_sva u_sva (
+bind ga_trk_regs ga_trk_regs_coef_sva u_coef_sva (
     .clk             (clk),
     .rst_n           (rst_n),
     .pwrite          (pwrite),

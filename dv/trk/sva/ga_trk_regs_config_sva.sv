@@ -164,7 +164,7 @@ module ga_trk_regs_config_sva (
 
 endmodule
 
-bind ga_trk_regs_config ga_trk_regs_config_sva u_sva (
+bind ga_trk_regs ga_trk_regs_config_sva u_config_sva (
     .clk                (clk),
     .rst_n              (rst_n),
     .pwdata             (pwdata),

@@ -127,9 +127,9 @@ module ga_trk_regs_store_sva #(
 
 endmodule
 
-bind ga_trk_regs_store ga_trk_regs_store_sva #(
+bind ga_trk_regs ga_trk_regs_store_sva #(
     .CHANNELS(CHANNELS)
-) u_sva (
+) u_store_sva (
     .clk            (clk),
     .rst_n          (rst_n),
     .regs_enable    (regs_enable),
