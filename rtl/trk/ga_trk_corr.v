@@ -73,6 +73,7 @@ module ga_trk_corr #(
   wire                 cmd_inside;
   wire [         10:0] cmd_pos;
   wire                 slots_done;
+  wire                 sample_load;
 
   wire                 words_load;
   wire                 frac_load;
@@ -85,11 +86,9 @@ module ga_trk_corr #(
   wire [          9:0] start_g2;
   wire                 slot_go;
   wire [          2:0] slot_act;
-  wire [         10:0] slot_pos;
   wire [          1:0] slot_cfg;
   wire                 slot_arm;
   wire                 slot_snap;
-  wire [          5:0] slot_chan;
 
   wire                 front_adv;
   wire                 tok_valid;
@@ -102,14 +101,11 @@ module ga_trk_corr #(
   wire                 front_empty;
   wire                 code_adv;
   wire [          1:0] code_step;
-  wire [   WORD_W-1:0] carr_word;
-  wire [   WORD_W-1:0] code_word;
   wire [         63:0] front_carr;
   wire [   WORD_W-1:0] front_frac;
   wire                 f0_valid;
   wire [          6:0] f0_word;
   wire                 f3_valid;
-  wire [          6:0] f3_word;
   wire                 f3_pass;
   wire [         10:0] f3_chip;
   wire [         31:0] f3_epoch;
@@ -141,11 +137,13 @@ module ga_trk_corr #(
   wire                 snap_load;
   wire                 snap_loaded;
   wire                 snap_step;
-  wire                 snap_step4;
+  wire                 snap_down;
+  wire                 words_up;
+  wire [         35:0] carr_scaled;
+  wire [         35:0] code_scaled;
   wire [          1:0] frac_carry;
 
   wire                 q_free;
-  wire                 q_busy;
   wire                 q_set_load;
   wire                 cmd_push;
   wire [          2:0] cmd_type;
@@ -171,6 +169,7 @@ module ga_trk_corr #(
       .tic_slots_done (slots_done),
       .tic_set_load   (q_set_load),
       .tic_last_taken (q_free),
+      .tic_sample_load(sample_load),
       .tic_cmd_sample (loop_ctl_rdata[GA_TRK_CR_SAMPLE+:GA_TRK_COUNT_W]),
       .tic_busy       (corr_busy),
       .tic_half       (blk_half),
@@ -204,6 +203,7 @@ module ga_trk_corr #(
       .slot_cmd_inside (cmd_inside),
       .slot_cmd_pos    (cmd_pos),
       .slot_done       (slots_done),
+      .slot_sample_load(sample_load),
       .corr_ctl_req    (corr_ctl_req),
       .corr_ctl_addr   (corr_ctl_addr),
       .loop_ctl_gnt    (loop_ctl_gnt),
@@ -219,16 +219,15 @@ module ga_trk_corr #(
       .slot_row        (row),
       .slot_start_setup(start_setup),
       .slot_start_step (start_step),
+      .slot_words_up   (words_up),
       .slot_start_len  (start_len),
       .slot_start_bp   (start_bp),
       .slot_start_g2   (start_g2),
       .slot_go         (slot_go),
       .slot_act        (slot_act),
-      .slot_pos        (slot_pos),
       .slot_cfg        (slot_cfg),
       .slot_arm        (slot_arm),
       .slot_snap       (slot_snap),
-      .slot_chan       (slot_chan),
       .slot_front_empty(front_empty),
       .slot_int_pend   (int_pend),
       .slot_carr       (front_carr),
@@ -281,19 +280,18 @@ module ga_trk_corr #(
       .front_stall      (snap_stall),
       .front_snap_load  (snap_load),
       .front_snap_step  (snap_step),
-      .front_snap_step4 (snap_step4),
+      .front_snap_down  (snap_down),
+      .front_words_up   (words_up),
       .front_go         (slot_go),
       .front_act        (slot_act),
-      .front_pos        (slot_pos),
+      .front_pos        (cmd_pos),
       .front_cfg        (slot_cfg),
       .front_arm        (slot_arm),
-      .front_cfg_len    (start_len),
-      .front_cfg_bp     (start_bp),
       .front_half       (blk_half),
       .buf_rd_gnt       (buf_rd_gnt),
       .corr_rd_req      (corr_rd_req),
       .corr_rd_addr     (corr_rd_addr),
-      .front_q_busy     (q_busy),
+      .front_q_busy     (corr_q_valid),
       .lane_int_valid   (lane_int_valid),
       .lane_hit         (lane_hit),
       .front_adv        (front_adv),
@@ -308,14 +306,13 @@ module ga_trk_corr #(
       .front_code_adv   (code_adv),
       .front_code_step  (code_step),
       .front_frac_carry (frac_carry),
-      .front_carr_word  (carr_word),
-      .front_code_word  (code_word),
+      .front_carr_scaled(carr_scaled),
+      .front_code_scaled(code_scaled),
       .front_carr       (front_carr),
       .front_frac       (front_frac),
       .front_f0_valid   (f0_valid),
       .front_f0_word    (f0_word),
       .front_f3_valid   (f3_valid),
-      .front_f3_word    (f3_word),
       .front_f3_pass    (f3_pass),
       .front_chip       (f3_chip),
       .front_epoch      (f3_epoch),
@@ -357,8 +354,8 @@ module ga_trk_corr #(
       .rst_n           (rst_n),
       .lane_clear      (corr_clear),
       .lane_slot_load  (slot_go),
-      .lane_code_hi    (code_word[WORD_W-1:WORD_W-16]),
-      .lane_carr_hi    (carr_word[WORD_W-1:WORD_W-16]),
+      .lane_code_hi    (code_scaled[35:20]),
+      .lane_carr_hi    (carr_scaled[35:20]),
       .lane_dither_ofs (lane_dither_ofs),
       .lane_spacing    (lane_spacing),
       .lane_adv        (front_adv),
@@ -393,7 +390,7 @@ module ga_trk_corr #(
       .snap_f0_valid  (f0_valid),
       .snap_f0_word   (f0_word),
       .snap_f3_valid  (f3_valid),
-      .snap_f3_word   (f3_word),
+      .snap_f3_word   (corr_rd_addr[6:0]),
       .snap_f3_pass   (f3_pass),
       .snap_f3_chip   (f3_chip),
       .snap_f3_epoch  (f3_epoch),
@@ -403,7 +400,7 @@ module ga_trk_corr #(
       .snap_wr_row    (snap_wr_row),
       .snap_loaded    (snap_loaded),
       .snap_step      (snap_step),
-      .snap_step4     (snap_step4),
+      .snap_down      (snap_down),
       .snap_ready     (snap_ready),
       .snap_epoch     (snap_epoch),
       .snap_chip      (snap_chip)
@@ -416,21 +413,20 @@ module ga_trk_corr #(
       .clk         (clk),
       .rst_n       (rst_n),
       .q_clear     (corr_clear),
-      .q_chan      (slot_chan),
+      .q_chan      (corr_ctl_addr[7:2]),
       .q_int_load  (lane_int_valid),
       .q_int_cfg   (int_cfg),
       .q_int_epoch (f3_epoch),
+      .q_snap_epoch(snap_epoch),
       .q_int_data  (lane_int_data),
       .q_cmd_push  (cmd_push),
       .q_cmd_type  (cmd_type),
       .q_cmd_op    (cmd_op),
       .q_snap_push (snap_push),
-      .q_snap_epoch(snap_epoch),
-      .q_snap_data ({snap_chip, code_word, carr_word, front_carr, front_frac}),
+      .q_snap_data ({snap_chip, code_scaled[31:0], carr_scaled[31:0], front_carr, front_frac}),
       .q_set_req   (blk_set_req),
       .q_set_load  (q_set_load),
       .q_free      (q_free),
-      .q_busy      (q_busy),
       .loop_q_ready(loop_q_ready),
       .corr_q_valid(corr_q_valid),
       .corr_q_type (corr_q_type),

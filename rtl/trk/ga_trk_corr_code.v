@@ -60,23 +60,10 @@ module ga_trk_corr_code (
   reg  [GA_TRK_G_W-1:0] code_g1_q;
   reg  [GA_TRK_G_W-1:0] code_g2_q;
 
-  wire [GA_TRK_G_W-1:0] code_g1_s1;
-  wire [GA_TRK_G_W-1:0] code_g2_s1;
-  wire [GA_TRK_G_W-1:0] code_g1_s2;
-  wire [GA_TRK_G_W-1:0] code_g2_s2;
-  wire [GA_TRK_G_W-1:0] code_g1_s3;
-  wire [GA_TRK_G_W-1:0] code_g2_s3;
   wire [GA_TRK_G_W-1:0] code_g1_b1;
   wire [GA_TRK_G_W-1:0] code_g2_b1;
   wire [GA_TRK_G_W-1:0] code_g1_b2;
   wire [GA_TRK_G_W-1:0] code_g2_b2;
-
-  assign code_g1_s1 = code_fwd(code_g1_q, CODE_G1_TAPS);
-  assign code_g2_s1 = code_fwd(code_g2_q, CODE_G2_TAPS);
-  assign code_g1_s2 = code_fwd(code_g1_s1, CODE_G1_TAPS);
-  assign code_g2_s2 = code_fwd(code_g2_s1, CODE_G2_TAPS);
-  assign code_g1_s3 = code_fwd(code_g1_s2, CODE_G1_TAPS);
-  assign code_g2_s3 = code_fwd(code_g2_s2, CODE_G2_TAPS);
 
   // Start-up from chip 0
   assign code_g1_b1 = code_back(CODE_G1_INIT, CODE_G1_TAPS[CODE_TOP-1:0]);
@@ -84,6 +71,8 @@ module ga_trk_corr_code (
   assign code_g1_b2 = code_back(code_g1_b1, CODE_G1_TAPS[CODE_TOP-1:0]);
   assign code_g2_b2 = code_back(code_g2_b1, CODE_G2_TAPS[CODE_TOP-1:0]);
 
+  // The steps are taken inside the block, so that no net of the design
+  // carries a shifted copy of the state.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       code_g1_q <= CODE_G1_INIT;
@@ -97,12 +86,12 @@ module ga_trk_corr_code (
     end else if (code_adv) begin
       case (code_step)
         2'd1: begin
-          code_g1_q <= code_g1_s1;
-          code_g2_q <= code_g2_s1;
+          code_g1_q <= code_fwd(code_g1_q, CODE_G1_TAPS);
+          code_g2_q <= code_fwd(code_g2_q, CODE_G2_TAPS);
         end
         2'd2: begin
-          code_g1_q <= code_g1_s2;
-          code_g2_q <= code_g2_s2;
+          code_g1_q <= code_fwd(code_fwd(code_g1_q, CODE_G1_TAPS), CODE_G1_TAPS);
+          code_g2_q <= code_fwd(code_fwd(code_g2_q, CODE_G2_TAPS), CODE_G2_TAPS);
         end
         default: begin
           code_g1_q <= code_g1_q;
@@ -115,10 +104,11 @@ module ga_trk_corr_code (
   // ---------------------------------------------------------------------------
   // Chips code_chip - 1 to code_chip + 2
   // ---------------------------------------------------------------------------
+  // Stage 10 after s steps is stage 10 - s now.
   assign code_window = {
-    code_g1_s3[CODE_TOP] ^ code_g2_s3[CODE_TOP],
-    code_g1_s2[CODE_TOP] ^ code_g2_s2[CODE_TOP],
-    code_g1_s1[CODE_TOP] ^ code_g2_s1[CODE_TOP],
+    code_g1_q[CODE_TOP-3] ^ code_g2_q[CODE_TOP-3],
+    code_g1_q[CODE_TOP-2] ^ code_g2_q[CODE_TOP-2],
+    code_g1_q[CODE_TOP-1] ^ code_g2_q[CODE_TOP-1],
     code_g1_q[CODE_TOP] ^ code_g2_q[CODE_TOP]
   };
 

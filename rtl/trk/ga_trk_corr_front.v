@@ -18,11 +18,12 @@ module ga_trk_corr_front #(
     // start state
     input  wire        front_start_setup,
     input  wire        front_start_step,
+    input  wire        front_words_up,
     // snapshot steps
     input  wire        front_stall,
     input  wire        front_snap_load,
     input  wire        front_snap_step,
-    input  wire        front_snap_step4,
+    input  wire        front_snap_down,
     input  wire [ 2:0] front_start_len,
     input  wire [ 4:0] front_start_bp,
     // slot constants
@@ -31,8 +32,6 @@ module ga_trk_corr_front #(
     input  wire [10:0] front_pos,
     input  wire [ 1:0] front_cfg,
     input  wire        front_arm,
-    input  wire [ 2:0] front_cfg_len,
-    input  wire [ 4:0] front_cfg_bp,
     // block read
     input  wire        front_half,
     input  wire        buf_rd_gnt,
@@ -56,14 +55,13 @@ module ga_trk_corr_front #(
     output wire [ 1:0] front_code_step,
     output wire [ 1:0] front_frac_carry,
     // state
-    output wire [31:0] front_carr_word,
-    output wire [31:0] front_code_word,
+    output wire [35:0] front_carr_scaled,
+    output wire [35:0] front_code_scaled,
     output wire [63:0] front_carr,
     output wire [31:0] front_frac,
     output wire        front_f0_valid,
     output wire [ 6:0] front_f0_word,
     output wire        front_f3_valid,
-    output wire [ 6:0] front_f3_word,
     output wire        front_f3_pass,
     output wire [10:0] front_chip,
     output wire [31:0] front_epoch,
@@ -86,11 +84,13 @@ module ga_trk_corr_front #(
   localparam integer EPOCH_W = GA_TRK_EPOCH_W;
   localparam integer PHASE_W = 2 * GA_TRK_WORD_W;
   localparam integer SUM_W = WORD_W + 2;
+  localparam integer LOW_W = WORD_W + 4;
+  localparam integer HIGH_W = PHASE_W - LOW_W;
+  localparam integer RIPPLE_W = LOW_W;
 
   localparam integer LAST_WORD_I = BLOCK_WORDS - 1;
 
   localparam [WW-1:0] LAST_WORD = LAST_WORD_I[WW-1:0];
-  localparam [GA_TRK_RAM_AW-1:0] HALF_WORDS = 8'd128;
   localparam [CHIP_W-1:0] CHIP_LAST = 11'd1022;
   localparam [CHIP_W-1:0] CHIP_LEN = 11'd1023;
   localparam [4:0] MS20_LAST = 5'd19;
@@ -103,23 +103,59 @@ module ga_trk_corr_front #(
   localparam [1:0] CFG_AT = 2'd2;
 
   // ---------------------------------------------------------------------------
+  // Ripple-carry sum
+  // ---------------------------------------------------------------------------
+  // The sums are built bit by bit, so synthesis keeps a ripple chain. It is
+  // much smaller than the parallel-prefix adder that an operator gives and
+  // fits the cycle at these widths.
+  function automatic [RIPPLE_W:0] ripple_sum;
+    input [RIPPLE_W-1:0] a;
+    input [RIPPLE_W-1:0] b;
+    input carry_in;
+    integer i;
+    reg carry;
+    begin
+      carry = carry_in;
+      for (i = 0; i < RIPPLE_W; i = i + 1) begin
+        ripple_sum[i] = a[i] ^ b[i] ^ carry;
+        carry         = (a[i] & b[i]) | (carry & (a[i] ^ b[i]));
+      end
+      ripple_sum[RIPPLE_W] = carry;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Integration end test
   // ---------------------------------------------------------------------------
   // The epoch ends an integration if ((ms20 - bp) mod 20) mod L is zero.
+  // Every L divides 20, so this holds when ms20 and bp agree modulo L.
+  function automatic [2:0] mod5;
+    input [4:0] value;
+    begin
+      case (value)
+        5'd1, 5'd6, 5'd11, 5'd16: mod5 = 3'd1;
+        5'd2, 5'd7, 5'd12, 5'd17: mod5 = 3'd2;
+        5'd3, 5'd8, 5'd13, 5'd18: mod5 = 3'd3;
+        5'd4, 5'd9, 5'd14, 5'd19: mod5 = 3'd4;
+        default:                  mod5 = 3'd0;
+      endcase
+    end
+  endfunction
+
   function automatic int_ends;
     input [4:0] ms20;
     input [4:0] bp;
     input [2:0] len;
-    reg [5:0] diff;
+    reg same_mod5;
     begin
-      diff = (ms20 >= bp) ? {1'b0, ms20} - {1'b0, bp} : {1'b0, ms20} + 6'd20 - {1'b0, bp};
+      same_mod5 = (mod5(ms20) == mod5(bp));
       case (len)
         3'd0:    int_ends = 1'b1;
-        3'd1:    int_ends = ~diff[0];
-        3'd2:    int_ends = (diff[1:0] == 2'd0);
-        3'd3:    int_ends = (diff == 6'd0) | (diff == 6'd5) | (diff == 6'd10) | (diff == 6'd15);
-        3'd4:    int_ends = (diff == 6'd0) | (diff == 6'd10);
-        default: int_ends = (diff == 6'd0);
+        3'd1:    int_ends = (ms20[0] == bp[0]);
+        3'd2:    int_ends = (ms20[1:0] == bp[1:0]);
+        3'd3:    int_ends = same_mod5;
+        3'd4:    int_ends = same_mod5 && (ms20[0] == bp[0]);
+        default: int_ends = (ms20 == bp);
       endcase
     end
   endfunction
@@ -127,16 +163,33 @@ module ga_trk_corr_front #(
   // ---------------------------------------------------------------------------
   // NCO words
   // ---------------------------------------------------------------------------
-  reg [WORD_W-1:0] carr_word;
-  reg [WORD_W-1:0] code_word;
+  // The words are held scaled to the step in use, so the adders take them
+  // without a shifter. They are loaded at one time the words for the START
+  // steps, scaled to 16 times before the first word, and brought back to
+  // one time in two steps of four for the snapshot, which leaves them
+  // unscaled for the SNAP entry.
+  reg  [ LOW_W-1:0] carr_scaled;
+  reg  [ LOW_W-1:0] code_scaled;
+
+  wire [WORD_W-1:0] carr_word_in;
+  wire [WORD_W-1:0] code_word_in;
+
+  assign carr_word_in = front_ctl_rdata[GA_TRK_CR_CARR+:WORD_W];
+  assign code_word_in = front_ctl_rdata[GA_TRK_CR_CODE+:WORD_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      carr_word <= {WORD_W{1'b0}};
-      code_word <= {WORD_W{1'b0}};
+      carr_scaled <= {LOW_W{1'b0}};
+      code_scaled <= {LOW_W{1'b0}};
     end else if (front_words_load) begin
-      carr_word <= front_ctl_rdata[GA_TRK_CR_CARR+:WORD_W];
-      code_word <= front_ctl_rdata[GA_TRK_CR_CODE+:WORD_W];
+      carr_scaled <= {{(LOW_W - WORD_W) {carr_word_in[WORD_W-1]}}, carr_word_in};
+      code_scaled <= {{(LOW_W - WORD_W) {1'b0}}, code_word_in};
+    end else if (front_words_up) begin
+      carr_scaled <= {carr_scaled[LOW_W-5:0], 4'd0};
+      code_scaled <= {code_scaled[LOW_W-5:0], 4'd0};
+    end else if ((front_snap_load && front_row == 3'd0) || front_snap_down) begin
+      carr_scaled <= {{2{carr_scaled[LOW_W-1]}}, carr_scaled[LOW_W-1:2]};
+      code_scaled <= {2'd0, code_scaled[LOW_W-1:2]};
     end
   end
 
@@ -146,10 +199,14 @@ module ga_trk_corr_front #(
   wire [WW-1:0] pos_word;
   wire [WW-1:0] first_word;
   wire [WW-1:0] last_word;
+  wire          act_start;
+  wire          act_stop;
 
   assign pos_word   = front_pos[POS_W-1:GA_TRK_LANE_W];
-  assign first_word = (front_act == ACT_START) ? pos_word : {WW{1'b0}};
-  assign last_word  = (front_act == ACT_STOP) ? pos_word : LAST_WORD;
+  assign act_start  = (front_act == ACT_START);
+  assign act_stop   = (front_act == ACT_STOP);
+  assign first_word = act_start ? pos_word : {WW{1'b0}};
+  assign last_word  = act_stop ? pos_word : LAST_WORD;
 
   // ---------------------------------------------------------------------------
   // Front stage 0: lane-0 NCO state of the next word
@@ -160,6 +217,7 @@ module ga_trk_corr_front #(
   // as is the step of a word.
   reg  [ WORD_W-1:0] f0_frac;
   reg  [PHASE_W-1:0] f0_carr;
+  reg                carr_carry;
   reg  [     WW-1:0] f0_word;
   reg                f0_valid;
   reg                f1_valid;
@@ -171,39 +229,67 @@ module ga_trk_corr_front #(
 
   wire               f_adv;
   wire               f0_step;
-  wire               one_step;
-  wire [PHASE_W-1:0] carr_word_ext;
-  wire [PHASE_W-1:0] carr_base;
-  wire [  SUM_W-1:0] code_base;
+  wire               carr_load;
   wire [PHASE_W-1:0] carr_term;
   wire [  SUM_W-1:0] code_term;
-  wire [PHASE_W-1:0] f0_carr_next;
+  wire [ RIPPLE_W:0] carr_low_sum;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ RIPPLE_W:0] carr_high_sum;
+  wire [ RIPPLE_W:0] code_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [  SUM_W-1:0] f0_sum;
+  wire               carr_high_step;
 
-  assign one_step = front_start_step || front_snap_step;
-  assign carr_word_ext = {{WORD_W{carr_word[WORD_W-1]}}, carr_word};
-  assign carr_base = one_step ? carr_word_ext :
-      (front_snap_step4 ? {carr_word_ext[PHASE_W-3:0], 2'd0} : {carr_word_ext[PHASE_W-5:0], 4'd0});
-  assign code_base = one_step ? {2'b00, code_word} :
-      (front_snap_step4 ? {code_word, 2'd0} : {code_word[WORD_W-3:0], 4'd0});
-  assign carr_term = carr_base ^ {PHASE_W{front_start_step}};
-  assign code_term = code_base ^ {SUM_W{front_start_step}};
-  assign f0_carr_next = f0_carr + carr_term + {{(PHASE_W - 1) {1'b0}}, front_start_step};
-  assign f0_sum = {2'b00, f0_frac} + code_term + {{(SUM_W - 1) {1'b0}}, front_start_step};
-  assign f0_step = front_start_step || front_snap_step || front_snap_step4 || (f_adv && f0_valid);
+  assign carr_term = {{HIGH_W{carr_scaled[LOW_W-1]}}, carr_scaled} ^ {PHASE_W{front_start_step}};
+  assign code_term = code_scaled[SUM_W-1:0] ^ {SUM_W{front_start_step}};
+  assign f0_step = front_start_step || front_snap_step || (f_adv && f0_valid);
+
+  // The upper part of the carrier phase takes the carry of the lower part one
+  // cycle late, which halves the carry chain. Every bit of the step above
+  // the lower part is its sign. The phase is exact once carr_carry is low,
+  // which is the cycle after a step.
+  assign carr_low_sum = ripple_sum(f0_carr[LOW_W-1:0], carr_term[LOW_W-1:0], front_start_step);
+  assign carr_high_step = f0_step && carr_term[LOW_W];
+  assign carr_high_sum = ripple_sum(
+      {
+        {(RIPPLE_W - HIGH_W) {1'b0}}, f0_carr[PHASE_W-1:LOW_W]
+      },
+      {
+        {(RIPPLE_W - HIGH_W) {1'b0}}, {HIGH_W{carr_high_step}}
+      },
+      carr_carry
+  );
+  assign code_sum = ripple_sum(
+      {
+        {(RIPPLE_W - WORD_W) {1'b0}}, f0_frac
+      },
+      {
+        {(RIPPLE_W - SUM_W) {1'b0}}, code_term
+      },
+      front_start_step
+  );
+  assign f0_sum = code_sum[SUM_W-1:0];
+  assign carr_load = (front_row_load || front_snap_load) && front_row == 3'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      f0_frac <= {WORD_W{1'b0}};
-      f0_carr <= {PHASE_W{1'b0}};
+      f0_frac    <= {WORD_W{1'b0}};
+      f0_carr    <= {PHASE_W{1'b0}};
+      carr_carry <= 1'b0;
     end else begin
-      if ((front_row_load || front_snap_load) && front_row == 3'd0) begin
+      if (carr_load) begin
         f0_carr <= front_row_rdata;
       end else if (front_start_setup) begin
         f0_carr <= {PHASE_W{1'b0}};
-      end else if (f0_step) begin
-        f0_carr <= f0_carr_next;
+      end else begin
+        if (f0_step) begin
+          f0_carr[LOW_W-1:0] <= carr_low_sum[LOW_W-1:0];
+        end
+        if (f0_step || carr_carry) begin
+          f0_carr[PHASE_W-1:LOW_W] <= carr_high_sum[HIGH_W-1:0];
+        end
       end
+      carr_carry <= f0_step && carr_low_sum[LOW_W] && !carr_load && !front_start_setup;
       if (front_frac_load) begin
         f0_frac <= front_ctl_rdata[GA_TRK_CR_FRAC+:WORD_W];
       end else if ((front_row_load || front_snap_load) && front_row == 3'd1) begin
@@ -268,12 +354,16 @@ module ga_trk_corr_front #(
   wire               f3_ends;
   wire [  LANES-1:0] f3_hit;
   wire [  LANES-1:0] f3_allow;
+  wire               f3_pos_word;
   wire               f3_start_word;
   wire               f3_stop_word;
   wire               f3_found;
   wire [  LANES-1:0] f3_below_pos;
   wire [  LANES-1:0] f3_base_mask;
   wire [  LANES-1:0] f3_mask;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ RIPPLE_W:0] epoch_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [EPOCH_W-1:0] f3_epoch_next;
   wire [        4:0] f3_ms20_next;
   wire [        2:0] f3_len_next;
@@ -288,6 +378,10 @@ module ga_trk_corr_front #(
   wire               f3_req;
   wire               f3_fire;
   wire               f3_done;
+  wire [ CHIP_W-1:0] chip_term;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ RIPPLE_W:0] chip_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [ CHIP_W-1:0] f3_chip_next;
   wire               start_borrow;
 
@@ -310,8 +404,9 @@ module ga_trk_corr_front #(
   endgenerate
 
   // An epoch at or after the STOP lane is past the end of the channel.
-  assign f3_start_word = (front_act == ACT_START) && (f3_word == first_word);
-  assign f3_stop_word = (front_act == ACT_STOP) && (f3_word == last_word);
+  assign f3_pos_word = (f3_word == pos_word);
+  assign f3_start_word = act_start && f3_pos_word;
+  assign f3_stop_word = act_stop && f3_pos_word;
   assign f3_allow = f3_stop_word ? f3_below_pos : {LANES{1'b1}};
   assign f3_found = |(f3_hit & f3_allow);
   assign f3_base_mask = f3_start_word ? ~f3_below_pos :
@@ -319,15 +414,16 @@ module ga_trk_corr_front #(
   assign f3_mask = !f3_found ? f3_base_mask :
       (f3_pass ? (f3_base_mask & f3_hit) : (f3_base_mask & ~f3_hit));
 
-  assign f3_epoch_next = f3_epoch + 1'b1;
-  assign f3_cfg_at = (f3_word > pos_word) || ((f3_word == pos_word) && !(|(f3_hit & f3_below_pos)));
+  assign epoch_sum = ripple_sum({{(RIPPLE_W - EPOCH_W) {1'b0}}, f3_epoch}, {RIPPLE_W{1'b0}}, 1'b1);
+  assign f3_epoch_next = epoch_sum[EPOCH_W-1:0];
+  assign f3_cfg_at = (f3_word > pos_word) || (f3_pos_word && !(|(f3_hit & f3_below_pos)));
   assign f3_cfg_hit = f3_ends && ((f3_cfg == CFG_ANY) || ((f3_cfg == CFG_AT) && f3_cfg_at));
-  assign f3_len_next = f3_cfg_hit ? front_cfg_len : f3_len;
-  assign f3_bp_next = f3_cfg_hit ? front_cfg_bp : f3_bp;
+  assign f3_len_next = f3_cfg_hit ? front_start_len : f3_len;
+  assign f3_bp_next = f3_cfg_hit ? front_start_bp : f3_bp;
   assign f3_event = f3_found && !f3_pass;
   assign f3_tok_int = f3_event && f3_ends;
   assign f3_tok_restart = f3_event && (f3_ends || f3_first_epoch);
-  assign f3_tok_last = (f3_word == last_word) && (!f3_found || f3_pass);
+  assign f3_tok_last = (act_stop ? f3_pos_word : (&f3_word)) && (!f3_found || f3_pass);
 
   // One integration at a time, into an empty queue register, so that
   // entries keep their order.
@@ -336,9 +432,21 @@ module ga_trk_corr_front #(
   assign f3_fire = f3_req && buf_rd_gnt;
   assign f3_done = f3_fire && (!f3_found || f3_pass);
   assign f_adv = (!f3_valid || f3_done) && !front_stall;
-  assign f3_chip_next = f3_chip + {{(CHIP_W - 2) {1'b0}}, f3_step} -
-      (f3_found ? CHIP_LEN : {CHIP_W{1'b0}});
   assign start_borrow = f0_sum[WORD_W];
+
+  // A START borrow takes one chip off, and an epoch takes 1023 off, which is
+  // 1025 modulo 2^11.
+  assign chip_term = front_start_step ? {CHIP_W{1'b1}} : {f3_found, {(CHIP_W - 3) {1'b0}}, f3_step};
+  assign chip_sum = ripple_sum(
+      {
+        {(RIPPLE_W - CHIP_W) {1'b0}}, f3_chip
+      },
+      {
+        {(RIPPLE_W - CHIP_W) {1'b0}}, chip_term
+      },
+      f3_found && !front_start_step
+  );
+  assign f3_chip_next = chip_sum[CHIP_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -373,7 +481,7 @@ module ga_trk_corr_front #(
         f3_armed <= 1'b0;
       end
       if (front_start_step && start_borrow) begin
-        f3_chip <= f3_chip - 1'b1;
+        f3_chip <= f3_chip_next;
       end
       if (front_go) begin
         f3_armed <= front_arm;
@@ -418,7 +526,7 @@ module ga_trk_corr_front #(
   // Outputs
   // ---------------------------------------------------------------------------
   assign corr_rd_req       = f3_req;
-  assign corr_rd_addr      = (front_half ? HALF_WORDS : {GA_TRK_RAM_AW{1'b0}}) + {1'b0, f3_word};
+  assign corr_rd_addr      = {front_half, f3_word};
 
   assign front_adv         = f_adv;
   assign front_tok_valid   = f3_fire && !front_clear;
@@ -433,14 +541,13 @@ module ga_trk_corr_front #(
   assign front_code_step   = f3_step;
   assign front_frac_carry  = f0_sum[SUM_W-1:WORD_W];
 
-  assign front_carr_word   = carr_word;
-  assign front_code_word   = code_word;
+  assign front_carr_scaled = carr_scaled;
+  assign front_code_scaled = code_scaled;
   assign front_carr        = f0_carr;
   assign front_frac        = f0_frac;
   assign front_f0_valid    = f0_valid;
   assign front_f0_word     = f0_word;
   assign front_f3_valid    = f3_valid;
-  assign front_f3_word     = f3_word;
   assign front_f3_pass     = f3_pass;
   assign front_chip        = f3_chip;
   assign front_epoch       = f3_epoch;

@@ -23,7 +23,6 @@ module ga_trk_corr_queue (
     input  wire         q_set_req,
     output wire         q_set_load,
     output wire         q_free,
-    output wire         q_busy,
     // loop engine
     input  wire         loop_q_ready,
     output wire         corr_q_valid,
@@ -103,7 +102,6 @@ module ga_trk_corr_queue (
   end
 
   assign q_free       = out_free;
-  assign q_busy       = out_valid;
 
   assign corr_q_valid = out_valid;
   assign corr_q_type  = out_type;

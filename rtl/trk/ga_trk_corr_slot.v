@@ -20,6 +20,7 @@ module ga_trk_corr_slot #(
     input  wire                slot_cmd_inside,
     input  wire [        10:0] slot_cmd_pos,
     output wire                slot_done,
+    output wire                slot_sample_load,
     // control rows
     output wire                corr_ctl_req,
     output wire [         7:0] corr_ctl_addr,
@@ -38,16 +39,15 @@ module ga_trk_corr_slot #(
     output wire [         2:0] slot_row,
     output wire                slot_start_setup,
     output wire                slot_start_step,
+    output wire                slot_words_up,
     output wire [         2:0] slot_start_len,
     output wire [         4:0] slot_start_bp,
     output wire [         9:0] slot_start_g2,
     output wire                slot_go,
     output wire [         2:0] slot_act,
-    output wire [        10:0] slot_pos,
     output wire [         1:0] slot_cfg,
     output wire                slot_arm,
     output wire                slot_snap,
-    output wire [         5:0] slot_chan,
     input  wire                slot_front_empty,
     input  wire                slot_int_pend,
     // write-back fields
@@ -168,6 +168,7 @@ module ga_trk_corr_slot #(
   reg  [     CW-1:0] chan;
   reg  [        1:0] ctl_row;
   reg                ctl_rd_d;
+  reg                sample_d;
   reg  [        1:0] ctl_row_d;
   reg  [        2:0] ram_row;
   reg                st_rd_d;
@@ -179,9 +180,6 @@ module ga_trk_corr_slot #(
   reg  [        4:0] ctl_bp;
   reg  [        4:0] ctl_spacing;
   reg  [        1:0] ctl_op;
-  reg                cmd_before;
-  reg                cmd_inside;
-  reg  [  POS_W-1:0] pos;
   reg  [        2:0] act;
   reg  [        1:0] cfg;
   reg                arm;
@@ -196,6 +194,9 @@ module ga_trk_corr_slot #(
   reg                arm_next;
 
   wire [(1<<CW)-1:0] live;
+  wire               cmd_before;
+  wire               cmd_inside;
+  wire [  POS_W-1:0] pos;
   wire               ctl_req;
   wire               ctl_fire;
   wire               ram_read;
@@ -212,6 +213,9 @@ module ga_trk_corr_slot #(
   wire               snap_next;
 
   assign live = {{((1 << CW) - CHANNELS) {1'b0}}, loop_live};
+  assign cmd_before = slot_cmd_before;
+  assign cmd_inside = slot_cmd_inside;
+  assign pos = slot_cmd_pos;
   // Row 0 is asked for only while the channel is live, so a slot whose
   // channel stops while the interlock holds it reads nothing. Rows 1 and 2
   // follow row 0 of the same slot.
@@ -278,6 +282,7 @@ module ga_trk_corr_slot #(
       chan        <= {CW{1'b0}};
       ctl_row     <= 2'd0;
       ctl_rd_d    <= 1'b0;
+      sample_d    <= 1'b0;
       ctl_row_d   <= 2'd0;
       ram_row     <= 3'd0;
       st_rd_d     <= 1'b0;
@@ -289,9 +294,6 @@ module ga_trk_corr_slot #(
       ctl_bp      <= 5'd0;
       ctl_spacing <= 5'd0;
       ctl_op      <= GA_TRK_OP_NONE;
-      cmd_before  <= 1'b0;
-      cmd_inside  <= 1'b0;
-      pos         <= {POS_W{1'b0}};
       act         <= ACT_SKIP;
       cfg         <= CFG_NONE;
       arm         <= 1'b0;
@@ -303,6 +305,7 @@ module ga_trk_corr_slot #(
       dither      <= {DITHER_W{1'b0}};
     end else begin
       ctl_rd_d  <= ctl_fire;
+      sample_d  <= ctl_rd_d && (ctl_row_d == 2'd2);
       st_rd_d   <= ram_read;
       snap_rd_d <= snap_rd;
       if (snap_rd) begin
@@ -323,11 +326,6 @@ module ga_trk_corr_slot #(
         ctl_bp      <= slot_ctl_param[GA_TRK_CR_BP-PARAM_LSB+:GA_TRK_BP_W];
         ctl_spacing <= slot_ctl_param[GA_TRK_CR_SPACING-PARAM_LSB+:GA_TRK_SPACING_W];
         ctl_op      <= slot_ctl_param[GA_TRK_CR_OP-PARAM_LSB+:GA_TRK_OP_W];
-      end
-      if (ctl_rd_d && ctl_row_d == 2'd2) begin
-        cmd_before <= slot_cmd_before;
-        cmd_inside <= slot_cmd_inside;
-        pos        <= slot_cmd_pos;
       end
       if (lane_last_valid) begin
         drained <= 1'b1;
@@ -378,8 +376,12 @@ module ga_trk_corr_slot #(
           end
         end
         SL_CTL_WAIT: begin
-          ram_row  <= 3'd0;
-          sl_state <= (ctl_op == GA_TRK_OP_START) ? SL_DECIDE : SL_STATE;
+          ram_row <= 3'd0;
+          if (ctl_op != GA_TRK_OP_START) begin
+            sl_state <= SL_STATE;
+          end else if (sample_d) begin
+            sl_state <= SL_DECIDE;
+          end
         end
         // The arm bit of row 2 is in the front by the last read.
         SL_STATE: begin
@@ -466,6 +468,7 @@ module ga_trk_corr_slot #(
         sl_state  <= SL_IDLE;
         ctl_row   <= 2'd0;
         ctl_rd_d  <= 1'b0;
+        sample_d  <= 1'b0;
         st_rd_d   <= 1'b0;
         snap_rd_d <= 1'b0;
       end
@@ -473,6 +476,7 @@ module ga_trk_corr_slot #(
   end
 
   assign slot_done = (sl_state == SL_DONE) && !slot_int_pend;
+  assign slot_sample_load = ctl_rd_d && (ctl_row_d == 2'd2);
 
   // ---------------------------------------------------------------------------
   // Control rows
@@ -541,16 +545,16 @@ module ga_trk_corr_slot #(
   assign slot_row = st_row_d;
   assign slot_start_setup = start_setup;
   assign slot_start_step = (sl_state == SL_INIT) && (init_count != pos[GA_TRK_LANE_W-1:0]);
+  assign slot_words_up = ((sl_state == SL_STATE) && (ram_row == 3'd0)) ||
+      ((sl_state == SL_INIT) && (init_count == pos[GA_TRK_LANE_W-1:0]));
   assign slot_start_len = ctl_len;
   assign slot_start_bp = ctl_bp;
   assign slot_start_g2 = ctl_g2;
   assign slot_go = (sl_state == SL_GO);
   assign slot_act = act;
-  assign slot_pos = pos;
   assign slot_cfg = cfg;
   assign slot_arm = arm;
   assign slot_snap = snap;
-  assign slot_chan = chan;
 
   assign lane_spacing = ctl_spacing;
   assign lane_acc_wr_rows = st_rd_d ? {st_row_d == 3'd4, st_row_d == 3'd3, st_row_d == 3'd2} :

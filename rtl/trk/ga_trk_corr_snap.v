@@ -24,7 +24,7 @@ module ga_trk_corr_snap (
     output wire        snap_wr_row,
     input  wire        snap_loaded,
     output wire        snap_step,
-    output wire        snap_step4,
+    output wire        snap_down,
     // result
     output wire        snap_ready,
     output wire [31:0] snap_epoch,
@@ -46,8 +46,9 @@ module ga_trk_corr_snap (
   // Lane-0 phases of the TIC word
   // ---------------------------------------------------------------------------
   // Stage 0 reaches the TIC word first. The front holds it for a second
-  // cycle, so that the carrier phase and the code fraction go to the two
-  // spare rows of the state RAM unchanged.
+  // cycle, so that the code fraction and then the carrier phase go to the
+  // two spare rows of the state RAM unchanged. The carrier row is written
+  // second because its upper part settles one cycle after the last step.
   reg               taken;
   reg               second;
 
@@ -98,10 +99,12 @@ module ga_trk_corr_snap (
   // ---------------------------------------------------------------------------
   // Once the phases are back in the front, lane k is reached in steps of
   // four and one times the words, and the code fraction carries into a
-  // count that is added to the chip.
+  // count that is added to the chip. The result waits one cycle after the
+  // last step for the upper part of the carrier phase.
   reg  [LANE_W-1:0] left;
   reg  [LANE_W-1:0] carry;
   reg               stepping;
+  reg               settling;
 
   wire              step;
   wire              step4;
@@ -114,7 +117,9 @@ module ga_trk_corr_snap (
       left     <= {LANE_W{1'b0}};
       carry    <= {LANE_W{1'b0}};
       stepping <= 1'b0;
+      settling <= 1'b0;
     end else begin
+      settling <= step || step4;
       if (snap_loaded) begin
         left     <= tic_lane;
         carry    <= {LANE_W{1'b0}};
@@ -140,17 +145,17 @@ module ga_trk_corr_snap (
   wire [CHIP_W-1:0] chip_out;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign chip_sum    = chip_tic + {{(CHIP_W - LANE_W) {1'b0}}, carry};
-  assign chip_wrap   = (chip_sum >= CHIP_LEN);
-  assign chip_out    = chip_sum - (chip_wrap ? CHIP_LEN : {CHIP_W{1'b0}});
+  assign chip_sum = chip_tic + {{(CHIP_W - LANE_W) {1'b0}}, carry};
+  assign chip_wrap = (chip_sum >= CHIP_LEN);
+  assign chip_out = chip_sum - (chip_wrap ? CHIP_LEN : {CHIP_W{1'b0}});
 
-  assign snap_stall  = take_f0 || second;
-  assign snap_wr     = take_f0 || second;
-  assign snap_wr_row = second;
-  assign snap_step   = step;
-  assign snap_step4  = step4;
-  assign snap_ready  = stepping && (left == {LANE_W{1'b0}});
-  assign snap_epoch  = epoch_tic + {{(EPOCH_W - 1) {1'b0}}, chip_wrap};
-  assign snap_chip   = chip_out[GA_TRK_G_W-1:0];
+  assign snap_stall = take_f0 || second;
+  assign snap_wr = take_f0 || second;
+  assign snap_wr_row = take_f0;
+  assign snap_step = step || step4;
+  assign snap_down = (snap_loaded && (tic_lane < 4'd4)) || (step4 && (left < 4'd8));
+  assign snap_ready = stepping && (left == {LANE_W{1'b0}}) && !settling;
+  assign snap_epoch = epoch_tic + {{(EPOCH_W - 1) {1'b0}}, chip_wrap};
+  assign snap_chip = chip_out[GA_TRK_G_W-1:0];
 
 endmodule

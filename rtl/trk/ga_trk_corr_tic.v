@@ -21,6 +21,7 @@ module ga_trk_corr_tic #(
     input  wire        tic_slots_done,
     input  wire        tic_set_load,
     input  wire        tic_last_taken,
+    input  wire        tic_sample_load,
     input  wire [47:0] tic_cmd_sample,
     output wire        tic_busy,
     output wire        tic_half,
@@ -54,18 +55,46 @@ module ga_trk_corr_tic #(
   localparam [2:0] BK_SET = 3'd6;
   localparam [2:0] BK_END = 3'd7;
 
-  reg  [        2:0] bk_state;
-  reg                bk_half;
-  reg  [COUNT_W-1:0] bk_start;
-  reg                bk_busy;
-  reg                bk_hit;
-  reg  [  POS_W-1:0] bk_pos;
+  reg [        2:0] bk_state;
+  reg               bk_half;
+  reg [COUNT_W-1:0] bk_start;
+  reg               bk_busy;
+  reg               bk_hit;
+  reg [  POS_W-1:0] bk_pos;
+  reg               sample_d;
+  reg               cmd_before;
+  reg               cmd_inside;
+  reg [  POS_W-1:0] cmd_pos;
+
+  // ---------------------------------------------------------------------------
+  // Ripple-carry sum
+  // ---------------------------------------------------------------------------
+  // The sum is built bit by bit, so synthesis keeps a ripple chain, which is
+  // much smaller than the parallel-prefix adder of an operator. Its operands
+  // all come from registers, so the chain fits the cycle.
+  function automatic [COUNT_W:0] ripple_sum;
+    input [COUNT_W-1:0] a;
+    input [COUNT_W-1:0] b;
+    input carry_in;
+    integer i;
+    reg carry;
+    begin
+      carry = carry_in;
+      for (i = 0; i < COUNT_W; i = i + 1) begin
+        ripple_sum[i] = a[i] ^ b[i] ^ carry;
+        carry         = (a[i] & b[i]) | (carry & (a[i] ^ b[i]));
+      end
+      ripple_sum[COUNT_W] = carry;
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // TIC
   // ---------------------------------------------------------------------------
   // The block works on its own copy, so a TIC armed while the block runs
-  // applies from the next block.
+  // applies from the next block. Once the block check is made, the copy
+  // register takes the command sample of every slot, and it takes the TIC
+  // back when the last slot is done, for the step at the set-complete.
   reg  [COUNT_W-1:0] tic_value;
   reg                tic_armed;
   reg                tic_fresh;
@@ -74,7 +103,6 @@ module ga_trk_corr_tic #(
   reg                tic_copy_before;
 
   wire               sum_step;
-  wire [COUNT_W-1:0] sum_a;
   wire [COUNT_W-1:0] sum_b;
   wire [  COUNT_W:0] sum;
   wire [  COUNT_W:0] count_diff;
@@ -87,9 +115,8 @@ module ga_trk_corr_tic #(
   // sample of every slot. The step and the test of the TIC take separate
   // cycles.
   assign sum_step = (bk_state == BK_TIC_STEP) || (bk_state == BK_SET);
-  assign sum_a = (bk_state == BK_RUN) ? tic_cmd_sample : tic_copy;
   assign sum_b = sum_step ? {{(COUNT_W - GA_TRK_WORD_W) {1'b0}}, regs_tic_period} : ~bk_start;
-  assign sum = {1'b0, sum_a} + {1'b0, sum_b} + {{COUNT_W{1'b0}}, ~sum_step};
+  assign sum = ripple_sum(tic_copy, sum_b, ~sum_step);
 
   // Borrow in the top bit
   assign count_diff = {~sum[COUNT_W], sum[COUNT_W-1:0]};
@@ -132,6 +159,10 @@ module ga_trk_corr_tic #(
       end else if (tic_step_now) begin
         tic_copy       <= tic_copy_next;
         tic_copy_armed <= (regs_tic_period != {GA_TRK_WORD_W{1'b0}});
+      end else if (tic_sample_load) begin
+        tic_copy <= tic_cmd_sample;
+      end else if (bk_state == BK_RUN && tic_slots_done) begin
+        tic_copy <= tic_value;
       end
     end
   end
@@ -200,6 +231,27 @@ module ga_trk_corr_tic #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Command sample of the slot
+  // ---------------------------------------------------------------------------
+  // The sample is compared in the cycle after it is read, and the result is
+  // held for the slot.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_d   <= 1'b0;
+      cmd_before <= 1'b0;
+      cmd_inside <= 1'b0;
+      cmd_pos    <= {POS_W{1'b0}};
+    end else begin
+      sample_d <= tic_sample_load && !tic_clear;
+      if (sample_d) begin
+        cmd_before <= count_diff[COUNT_W];
+        cmd_inside <= in_block;
+        cmd_pos    <= count_diff[POS_W-1:0];
+      end
+    end
+  end
+
   assign tic_busy       = bk_busy;
   assign tic_half       = bk_half;
   assign tic_seek       = (bk_state == BK_TIC_SEEK);
@@ -207,8 +259,8 @@ module ga_trk_corr_tic #(
   assign tic_set_req    = (bk_state == BK_SET);
   assign tic_hit        = bk_hit;
   assign tic_pos        = bk_pos;
-  assign tic_cmd_before = count_diff[COUNT_W];
-  assign tic_cmd_inside = in_block;
-  assign tic_cmd_pos    = count_diff[POS_W-1:0];
+  assign tic_cmd_before = cmd_before;
+  assign tic_cmd_inside = cmd_inside;
+  assign tic_cmd_pos    = cmd_pos;
 
 endmodule

@@ -270,7 +270,7 @@ bind ga_trk_corr_slot ga_trk_corr_slot_sva #(
     .slot_cmd_push   (slot_cmd_push),
     .slot_cmd_type   (slot_cmd_type),
     .slot_cmd_op     (slot_cmd_op),
-    .slot_chan       (slot_chan),
+    .slot_chan       (chan),
     .slot_snap_push  (slot_snap_push),
     .slot_snap_ready (slot_snap_ready),
     .slot_q_free     (slot_q_free),
