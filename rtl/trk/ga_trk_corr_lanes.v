@@ -50,8 +50,11 @@ module ga_trk_corr_lanes (
   // Word control stages
   // ---------------------------------------------------------------------------
   // Stage 1 has the read in flight, stage 2 the samples, stage 3 the head
-  // sums and stage 4 the six sums for the accumulators.
+  // sums and stage 4 the six sums for the accumulators. load_carr marks the
+  // cycle after the slot load for the checkers, and synthesis drops it.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg             load_carr;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg             w1_valid;
   reg [LANES-1:0] w1_mask;
   reg             w1_last;
@@ -129,7 +132,6 @@ module ga_trk_corr_lanes (
   ga_trk_lane_chip u_chip (
       .clk            (clk),
       .rst_n          (rst_n),
-      .chip_load      (lane_slot_load),
       .chip_code_hi   (lane_code_hi),
       .chip_dither_ofs(lane_dither_ofs),
       .chip_spacing   (lane_spacing),
@@ -155,7 +157,6 @@ module ga_trk_corr_lanes (
   ga_trk_lane_carrier u_carrier (
       .clk          (clk),
       .rst_n        (rst_n),
-      .carr_load    (load_carr),
       .carr_word_hi (lane_carr_hi),
       .carr_adv     (lane_adv),
       .carr_phase_hi(lane_phase_hi),
@@ -196,8 +197,6 @@ module ga_trk_corr_lanes (
   // ---------------------------------------------------------------------------
   // Accumulators
   // ---------------------------------------------------------------------------
-  wire [ACCS*ACC_W-1:0] acc_now_all;
-
   ga_trk_lane_acc u_acc (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -205,14 +204,15 @@ module ga_trk_corr_lanes (
       .acc_restart(w4_restart),
       .acc_sum    (w4_sum_all),
       .acc_carry  (w4_carry),
-      .acc_now    (acc_now_all),
       .acc_new    (lane_int_data),
       .acc_wr_rows(lane_acc_wr_rows),
       .acc_wr_data(lane_acc_wr_data),
       .acc_rd_data(lane_acc_rd_data)
   );
 
-  // Per-accumulator views of stage 4, read by the correlator's checker. A
+  // Per-accumulator views of stage 4, read by the correlator's checker. The
+  // accumulators are taken from the state row port, which carries their
+  // registers. A
   // stage 4 sum is a value plus its carry, and the value has the sign of
   // the sum except for a zero sent as -1 and a carry, which moves nothing.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -225,7 +225,7 @@ module ga_trk_corr_lanes (
   generate
     for (a = 0; a < ACCS; a = a + 1) begin : g_view
       assign w4_sum[a]  = w4_sum_all[SUM_W*a+:SUM_W];
-      assign acc_now[a] = acc_now_all[ACC_W*a+:ACC_W];
+      assign acc_now[a] = lane_acc_rd_data[ACC_W*a+:ACC_W];
     end
   endgenerate
 

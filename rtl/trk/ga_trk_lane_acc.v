@@ -10,7 +10,6 @@ module ga_trk_lane_acc (
     input  wire         acc_restart,
     input  wire [ 65:0] acc_sum,
     input  wire [  5:0] acc_carry,
-    output wire [143:0] acc_now,
     output wire [143:0] acc_new,
     // state rows
     input  wire [  2:0] acc_wr_rows,
@@ -26,6 +25,9 @@ module ga_trk_lane_acc (
   localparam integer ACC_W = GA_TRK_ACC_W;
   localparam integer SUM_W = 11;
   localparam integer ACCS = 6;
+  localparam integer ROW_W = 64;
+  localparam integer ROW0_W = 16;
+  localparam integer ALL_W = ACCS * ACC_W;
 
   localparam [ACC_W-1:0] ACC_MAX = {1'b0, {(ACC_W - 1) {1'b1}}};
   localparam [ACC_W-1:0] ACC_MIN = {1'b1, {(ACC_W - 1) {1'b0}}};
@@ -58,50 +60,78 @@ module ga_trk_lane_acc (
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Accumulators
+  // Saturating sums
   // ---------------------------------------------------------------------------
-  // A slot's sums are loaded straight from its state rows 2 to 4 (bits
-  // 63:48, 63:0 and 63:0 of the rows hold bits 15:0, 79:16 and 143:80 of
-  // the sums) and read back from here when the slot writes back.
-  reg [ACCS*ACC_W-1:0] acc_q;
+  wire [ALL_W-1:0] acc_q;
+  wire [ALL_W-1:0] acc_sat;
 
-  genvar a;
+  genvar g;
 
   generate
-    for (a = 0; a < ACCS; a = a + 1) begin : g_acc
-      assign acc_new[ACC_W*a+:ACC_W] = acc_sat_add(
-          acc_q[ACC_W*a+:ACC_W], acc_sum[SUM_W*a+:SUM_W], acc_carry[a]
+    for (g = 0; g < ACCS; g = g + 1) begin : g_sat
+      assign acc_sat[ACC_W*g+:ACC_W] = acc_sat_add(
+          acc_q[ACC_W*g+:ACC_W], acc_sum[SUM_W*g+:SUM_W], acc_carry[g]
       );
     end
   endgenerate
 
-  assign acc_now     = acc_q;
+  assign acc_new = acc_sat;
+
   assign acc_rd_data = acc_q;
 
-  // Each row is written as a whole, and a START writes zero to all three.
-  wire [ACCS*ACC_W-1:0] acc_row_data;
-  wire [ACCS*ACC_W-1:0] acc_row_sel;
+  // ---------------------------------------------------------------------------
+  // Accumulators
+  // ---------------------------------------------------------------------------
+  // A slot's sums are loaded straight from its state rows 2 to 4 (bits
+  // 63:48, 63:0 and 63:0 of the rows hold bits 15:0, 79:16 and 143:80 of
+  // the sums) and read back from here when the slot writes back. Each row
+  // is written as a whole, a START writes zero to all three, and a restart
+  // writes zero in place of the sum.
+  //
+  // Rows are loaded before a slot's first word and after the previous slot
+  // has drained, so a row write never meets a word in stage 4. The row data
+  // and the sums are each gated once and merged by OR, and the group enables
+  // pick the bits that load.
+  wire             take_sum;
+  wire [ROW_W-1:0] row_data;
+  wire [ALL_W-1:0] row_all;
+  wire [ALL_W-1:0] sum_all;
 
-  assign acc_row_data = {acc_wr_data, acc_wr_data, acc_wr_data[63:48]};
-  assign acc_row_sel  = {{64{acc_wr_rows[2]}}, {64{acc_wr_rows[1]}}, {16{acc_wr_rows[0]}}};
+  assign take_sum = acc_valid && !acc_restart;
+  assign row_data = acc_wr_data & {ROW_W{|acc_wr_rows}};
+  assign row_all  = {row_data, row_data, row_data[ROW_W-1-:ROW0_W]};
 
-  // Each bit takes its row, its sum or itself, as an AND-OR of decoded
-  // enables. A row write wins over a sum, and a restart leaves the sum out,
-  // which writes zero.
-  wire [ACCS*ACC_W-1:0] keep_sum;
-  wire [ACCS*ACC_W-1:0] take_sum;
-  wire [ACCS*ACC_W-1:0] hold;
+  assign sum_all  = acc_sat & {ALL_W{take_sum}};
 
-  assign keep_sum = {(ACCS * ACC_W) {!acc_restart}};
-  assign take_sum = ~acc_row_sel & {(ACCS * ACC_W) {acc_valid}};
-  assign hold     = ~acc_row_sel & ~take_sum;
+  // Row groups
+  reg [ROW0_W-1:0] group0_q;
+  reg [ ROW_W-1:0] group1_q;
+  reg [ ROW_W-1:0] group2_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_q <= {(ACCS * ACC_W) {1'b0}};
-    end else begin
-      acc_q <= (acc_row_sel & acc_row_data) | (take_sum & keep_sum & acc_new) | (hold & acc_q);
+      group0_q <= {ROW0_W{1'b0}};
+    end else if (acc_wr_rows[0] || acc_valid) begin
+      group0_q <= row_all[0+:ROW0_W] | sum_all[0+:ROW0_W];
     end
   end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group1_q <= {ROW_W{1'b0}};
+    end else if (acc_wr_rows[1] || acc_valid) begin
+      group1_q <= row_all[ROW0_W+:ROW_W] | sum_all[ROW0_W+:ROW_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group2_q <= {ROW_W{1'b0}};
+    end else if (acc_wr_rows[2] || acc_valid) begin
+      group2_q <= row_all[ROW0_W+ROW_W+:ROW_W] | sum_all[ROW0_W+ROW_W+:ROW_W];
+    end
+  end
+
+  assign acc_q = {group2_q, group1_q, group0_q};
 
 endmodule

@@ -7,21 +7,23 @@ module ga_trk_lane_bound (
     input  wire        rst_n,
     input  wire        bound_adv,
     input  wire [15:0] bound_step,
-    input  wire [15:0] bound_room,
+    input  wire [16:0] bound_rem,
     output reg  [ 3:0] bound_lane
 );
 
   // ---------------------------------------------------------------------------
   // Non-restoring division
   // ---------------------------------------------------------------------------
-  // bound_lane is min(bound_room / bound_step, 15), the last lane k with
-  // k x W <= room. If the room holds 16 steps or more, every remainder
-  // stays positive and the result is 15, so no separate clamp is needed.
-  // The remainder is 17 bits signed, which holds for any W below 2^13.
+  // bound_lane is min(room / bound_step, 15), the last lane k with
+  // k x W <= room. The first step, room - 8 W, is taken and registered by
+  // the lane chip module in the previous position stage and arrives as
+  // bound_rem. If the room holds 16 steps or more, every remainder stays
+  // positive and the result is 15, so no separate clamp is needed. The
+  // remainder is 17 bits signed, which holds for any W below 2^13.
   localparam integer REM_W = 17;
 
   // Ripple adder that subtracts when sub is set. It is the smallest form in
-  // cells, and the division has ample time in its two stages.
+  // cells, and the division has ample time in its stage.
   function automatic [REM_W-1:0] add_sub;
     input [REM_W-1:0] a;
     input [REM_W-1:0] b;
@@ -42,21 +44,14 @@ module ga_trk_lane_bound (
   wire [REM_W-1:0] step_1;
   wire [REM_W-1:0] step_2;
   wire [REM_W-1:0] step_4;
-  wire [REM_W-1:0] step_8;
+  wire [REM_W-1:0] rem_8;
 
   assign step_1 = {1'b0, bound_step};
   assign step_2 = {bound_step, 1'b0};
   assign step_4 = {bound_step[14:0], 2'b00};
-  assign step_8 = {bound_step[13:0], 3'b000};
+  assign rem_8  = bound_rem;
 
-  // First stage: 8 W
-  reg  [REM_W-1:0] rem_8;
-
-  wire [REM_W-1:0] next_8;
-
-  assign next_8 = add_sub({1'b0, bound_room}, step_8, 1'b1);
-
-  // Second stage: 4 W, 2 W and W, each added back after a negative step
+  // 4 W, 2 W and W, each added back after a negative step
   wire [REM_W-1:0] rem_4;
   wire [REM_W-1:0] rem_2;
   wire [REM_W-1:0] rem_1;
@@ -67,10 +62,8 @@ module ga_trk_lane_bound (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rem_8      <= {REM_W{1'b0}};
       bound_lane <= 4'd0;
     end else if (bound_adv) begin
-      rem_8      <= next_8;
       bound_lane <= ~{rem_8[REM_W-1], rem_4[REM_W-1], rem_2[REM_W-1], rem_1[REM_W-1]};
     end
   end

@@ -6,7 +6,6 @@ module ga_trk_lane_carrier (
     input  wire        clk,
     input  wire        rst_n,
     // slot constant
-    input  wire        carr_load,
     input  wire [15:0] carr_word_hi,
     // position stages
     input  wire        carr_adv,
@@ -23,6 +22,7 @@ module ga_trk_lane_carrier (
   localparam integer LANES = GA_TRK_LANES;
   localparam integer PHASE_W = 16;
   localparam integer INDEX_W = 4;
+  localparam integer BASES = 4;
 
   localparam [PHASE_W-1:0] CARR_HALF_BIN = 16'd2048;
 
@@ -36,25 +36,10 @@ module ga_trk_lane_carrier (
       carry = 1'b0;
       for (i = 0; i < PHASE_W; i = i + 1) begin
         ripple_add[i] = a[i] ^ b[i] ^ carry;
-        carry = (a[i] & b[i]) | (carry & (a[i] ^ b[i]));
+        carry = (a[i] & b[i]) | (a[i] & carry) | (b[i] & carry);
       end
     end
   endfunction
-
-  // ---------------------------------------------------------------------------
-  // Carrier word of the slot
-  // ---------------------------------------------------------------------------
-  // The word is loaded one cycle after the slot load and read in word stage
-  // 1, which holds no word at that time.
-  reg [PHASE_W-1:0] carr_word;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      carr_word <= {PHASE_W{1'b0}};
-    end else if (carr_load) begin
-      carr_word <= carr_word_hi;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Phase of lane 0
@@ -84,21 +69,37 @@ module ga_trk_lane_carrier (
   // ---------------------------------------------------------------------------
   // Lane phases
   // ---------------------------------------------------------------------------
-  // Lane k adds C, 2C, 4C or 8C to the phase of the lane that differs from
-  // it in its top set bit, so each lane costs one adder. Only the top four
-  // bits of each sum are kept, but every carry is exact.
-  wire [PHASE_W-1:0] phase[0:LANES-1];
+  // The carrier word is read straight from the correlator, which holds it
+  // from the slot's control row read until the slot has drained.
+  //
+  // Lanes 0 to 3 are formed in full, and lane k of 4 to 15 adds 4C, 8C or
+  // 12C to lane k mod 4, which keeps the adder chains short. Only the top
+  // four bits of lanes 4 to 15 are kept, but every carry is exact. The
+  // carry is written as a three-term majority, which maps to fewer cells
+  // here than the propagate form.
+  wire [PHASE_W-1:0] word_4;
+  wire [PHASE_W-1:0] word_8;
+  wire [PHASE_W-1:0] word_12;
+  wire [PHASE_W-1:0] phase   [0:LANES-1];
+
+  assign word_4   = carr_word_hi << 2;
+  assign word_8   = carr_word_hi << 3;
+  assign word_12  = ripple_add(word_8, word_4);
 
   assign phase[0] = w1_phase;
+  assign phase[1] = ripple_add(phase[0], carr_word_hi);
+  assign phase[2] = ripple_add(phase[0], carr_word_hi << 1);
+  assign phase[3] = ripple_add(phase[1], carr_word_hi << 1);
 
   genvar g;
 
   generate
-    for (g = 1; g < LANES; g = g + 1) begin : g_phase
-      localparam integer TOP = (g >= 8) ? 8 : (g >= 4) ? 4 : (g >= 2) ? 2 : 1;
-      localparam integer SHIFT = (g >= 8) ? 3 : (g >= 4) ? 2 : (g >= 2) ? 1 : 0;
+    for (g = BASES; g < LANES; g = g + 1) begin : g_phase
+      localparam integer ROW = g / BASES;
 
-      assign phase[g] = ripple_add(phase[g-TOP], carr_word << SHIFT);
+      assign phase[g] = ripple_add(
+          phase[g%BASES], (ROW == 3) ? word_12 : ((ROW == 2) ? word_8 : word_4)
+      );
     end
   endgenerate
 

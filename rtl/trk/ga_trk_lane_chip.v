@@ -6,7 +6,6 @@ module ga_trk_lane_chip (
     input  wire        clk,
     input  wire        rst_n,
     // slot constants
-    input  wire        chip_load,
     input  wire [15:0] chip_code_hi,
     input  wire [17:0] chip_dither_ofs,
     input  wire [ 4:0] chip_spacing,
@@ -35,24 +34,21 @@ module ga_trk_lane_chip (
   localparam integer INDEX_W = 2;
   localparam integer EDGE_W = 4;
 
+  localparam integer REM_W = 17;
+  localparam integer ROOM_HI = OFS_W - LOW_W;
+  localparam integer REM_HI = REM_W - LOW_W;
+
   localparam [EDGE_W-1:0] LAST_LANE = 4'd15;
 
   // ---------------------------------------------------------------------------
   // Code word of the slot
   // ---------------------------------------------------------------------------
   // The code word, dither and spacing are all read in the position stages,
-  // two advances before a word issues. The correlator sets them at the slot
-  // load, ahead of the slot's first advance, and holds them to its last
-  // word.
-  reg [OFS_W-1:0] code_word;
+  // two advances before a word issues. The correlator sets them ahead of
+  // the slot's first advance and holds them until the slot has drained.
+  wire [OFS_W-1:0] code_word;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      code_word <= {OFS_W{1'b0}};
-    end else if (chip_load) begin
-      code_word <= chip_code_hi;
-    end
-  end
+  assign code_word = chip_code_hi;
 
   // ---------------------------------------------------------------------------
   // Lane 0 positions
@@ -61,14 +57,14 @@ module ga_trk_lane_chip (
   // as 0 to 3) in bits 17:16. Early and late add and subtract
   // h = SPACING x 2048, which leaves the low 11 bits alone.
   wire [BASE_W-1:0] base_p;
-  wire [BASE_W-1:0] base_e;
-  wire [BASE_W-1:0] base_l;
   wire [HIGH_W-1:0] high_p;
+  wire [HIGH_W-1:0] high_e;
+  wire [HIGH_W-1:0] high_l;
 
   assign base_p = {2'b00, chip_frac_hi} + chip_dither_ofs;
   assign high_p = base_p[BASE_W-1:LOW_W];
-  assign base_e = {high_p + {2'b00, chip_spacing}, base_p[LOW_W-1:0]};
-  assign base_l = {high_p - {2'b00, chip_spacing}, base_p[LOW_W-1:0]};
+  assign high_e = high_p + {2'b00, chip_spacing};
+  assign high_l = high_p - {2'b00, chip_spacing};
 
   // ---------------------------------------------------------------------------
   // Chip boundaries
@@ -77,7 +73,88 @@ module ga_trk_lane_chip (
   // the chip of lane 0, 2^16 - 1 - (position mod 2^16). The lane offsets
   // of a slot span less than one chip, so each word has at most one
   // crossing per position: lanes up to the edge keep lane 0's chip and the
-  // rest take the next one.
+  // rest take the next one. The edge is the quotient room / W, limited to
+  // 15, and its first step room - 8 W is taken here in the first position
+  // stage.
+  //
+  // The rooms of early, prompt and late differ only above bit 10, so the
+  // low bits of their first step and the borrow out of them are formed and
+  // held once, and each high part takes in that borrow. The subtractors
+  // ripple, which is the smallest form in cells.
+  wire [  OFS_W-1:0] room_hit;
+  wire [  LOW_W-1:0] room_low;
+  wire [ROOM_HI-1:0] room_high[0:2];
+  wire [  REM_W-1:0] step_8;
+  reg  [  REM_W-1:0] next_hit;
+  reg  [  LOW_W-1:0] next_low;
+  reg  [ REM_HI-1:0] next_high[0:2];
+
+  assign room_hit     = ~chip_frac_hi;
+  assign room_low     = ~base_p[LOW_W-1:0];
+  assign room_high[0] = ~high_e[ROOM_HI-1:0];
+  assign room_high[1] = ~high_p[ROOM_HI-1:0];
+  assign room_high[2] = ~high_l[ROOM_HI-1:0];
+  assign step_8       = {code_word[REM_W-4:0], 3'b000};
+
+  always @(*) begin : p_first
+    integer i;
+    integer x;
+    reg     room_bit;
+    reg     step_bit;
+    reg     carry;
+    reg     low_carry;
+
+    carry = 1'b1;
+    for (i = 0; i < REM_W; i = i + 1) begin
+      room_bit = (i < OFS_W) ? room_hit[i] : 1'b0;
+      step_bit = !step_8[i];
+      next_hit[i] = room_bit ^ step_bit ^ carry;
+      carry = (room_bit & step_bit) | (carry & (room_bit ^ step_bit));
+    end
+
+    carry = 1'b1;
+    for (i = 0; i < LOW_W; i = i + 1) begin
+      step_bit = !step_8[i];
+      next_low[i] = room_low[i] ^ step_bit ^ carry;
+      carry = (room_low[i] & step_bit) | (carry & (room_low[i] ^ step_bit));
+    end
+    low_carry = carry;
+
+    for (x = 0; x < 3; x = x + 1) begin
+      carry = low_carry;
+      for (i = 0; i < REM_HI; i = i + 1) begin
+        room_bit = (i < ROOM_HI) ? room_high[x][i] : 1'b0;
+        step_bit = !step_8[LOW_W+i];
+        next_high[x][i] = room_bit ^ step_bit ^ carry;
+        carry = (room_bit & step_bit) | (carry & (room_bit ^ step_bit));
+      end
+    end
+  end
+
+  // First step
+  reg [ REM_W-1:0] rem_hit;
+  reg [ LOW_W-1:0] rem_low;
+  reg [REM_HI-1:0] rem_e;
+  reg [REM_HI-1:0] rem_p;
+  reg [REM_HI-1:0] rem_l;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rem_hit <= {REM_W{1'b0}};
+      rem_low <= {LOW_W{1'b0}};
+      rem_e   <= {REM_HI{1'b0}};
+      rem_p   <= {REM_HI{1'b0}};
+      rem_l   <= {REM_HI{1'b0}};
+    end else if (chip_adv) begin
+      rem_hit <= next_hit;
+      rem_low <= next_low;
+      rem_e   <= next_high[0];
+      rem_p   <= next_high[1];
+      rem_l   <= next_high[2];
+    end
+  end
+
+  // Remaining steps
   wire [EDGE_W-1:0] edge_hit;
   wire [EDGE_W-1:0] edge_e;
   wire [EDGE_W-1:0] edge_p;
@@ -88,7 +165,7 @@ module ga_trk_lane_chip (
       .rst_n     (rst_n),
       .bound_adv (chip_adv),
       .bound_step(code_word),
-      .bound_room(~chip_frac_hi),
+      .bound_rem (rem_hit),
       .bound_lane(edge_hit)
   );
 
@@ -97,7 +174,7 @@ module ga_trk_lane_chip (
       .rst_n     (rst_n),
       .bound_adv (chip_adv),
       .bound_step(code_word),
-      .bound_room(~base_e[OFS_W-1:0]),
+      .bound_rem ({rem_e, rem_low}),
       .bound_lane(edge_e)
   );
 
@@ -106,7 +183,7 @@ module ga_trk_lane_chip (
       .rst_n     (rst_n),
       .bound_adv (chip_adv),
       .bound_step(code_word),
-      .bound_room(~base_p[OFS_W-1:0]),
+      .bound_rem ({rem_p, rem_low}),
       .bound_lane(edge_p)
   );
 
@@ -115,7 +192,7 @@ module ga_trk_lane_chip (
       .rst_n     (rst_n),
       .bound_adv (chip_adv),
       .bound_step(code_word),
-      .bound_room(~base_l[OFS_W-1:0]),
+      .bound_rem ({rem_l, rem_low}),
       .bound_lane(edge_l)
   );
 
@@ -149,9 +226,9 @@ module ga_trk_lane_chip (
       pos2_index_p <= {INDEX_W{1'b0}};
       pos2_index_l <= {INDEX_W{1'b0}};
     end else if (chip_adv) begin
-      pos1_index_e <= base_e[BASE_W-1:OFS_W];
-      pos1_index_p <= base_p[BASE_W-1:OFS_W];
-      pos1_index_l <= base_l[BASE_W-1:OFS_W];
+      pos1_index_e <= high_e[HIGH_W-1:ROOM_HI];
+      pos1_index_p <= high_p[HIGH_W-1:ROOM_HI];
+      pos1_index_l <= high_l[HIGH_W-1:ROOM_HI];
       pos2_index_e <= pos1_index_e;
       pos2_index_p <= pos1_index_p;
       pos2_index_l <= pos1_index_l;

@@ -20,7 +20,7 @@ module ga_trk_lane_mix (
   localparam integer LANES = GA_TRK_LANES;
   localparam integer MIX_W = 6;
 
-  // Products are returned offset by 2^(MIX_W-1), so that the lane sums add
+  // Brackets are returned offset by 2^(MIX_W-1), so that the lane sums add
   // unsigned terms, and a masked lane gives the offset alone.
   localparam [MIX_W-1:0] MIX_ZERO = 6'd32;
 
@@ -79,8 +79,8 @@ module ga_trk_lane_mix (
   // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
-  // A negative product is sent as the ones' complement of its offset value
-  // with a carry into the sum, which completes the negation there.
+  // The bracket goes out with its sign and is negated in the sums, next to
+  // the pair adders. A masked lane sends the offset and a positive sign.
   genvar g;
 
   generate
@@ -138,8 +138,8 @@ module ga_trk_lane_mix (
       assign value_i = row_value({mag_a, mag_b, row, sign_a ^ sign_b});
       assign value_q = row_value({mag_b, mag_a, row, ~(sign_a ^ sign_b)});
 
-      assign mix_i[MIX_W*g+:MIX_W] = mix_mask[g] ? (value_i ^ {MIX_W{sign_a}}) : MIX_ZERO;
-      assign mix_q[MIX_W*g+:MIX_W] = mix_mask[g] ? (value_q ^ {MIX_W{sign_b}}) : MIX_ZERO;
+      assign mix_i[MIX_W*g+:MIX_W] = mix_mask[g] ? value_i : MIX_ZERO;
+      assign mix_q[MIX_W*g+:MIX_W] = mix_mask[g] ? value_q : MIX_ZERO;
       assign mix_neg_i[g] = mix_mask[g] & sign_a;
       assign mix_neg_q[g] = mix_mask[g] & sign_b;
     end

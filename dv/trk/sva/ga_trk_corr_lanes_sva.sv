@@ -7,6 +7,7 @@ module ga_trk_corr_lanes_sva (
     input logic        rst_n,
     input logic        lane_slot_load,
     input logic [15:0] lane_code_hi,
+    input logic [15:0] lane_carr_hi,
     input logic [ 4:0] lane_spacing,
     input logic        lane_adv,
     input logic        load_carr,
@@ -27,6 +28,31 @@ module ga_trk_corr_lanes_sva (
   // The carrier word is read in word stage 1.
   a_carr_word_free :
   assert property (@(posedge clk) disable iff (!rst_n) load_carr |-> !w1_valid);
+
+  // The lanes read both words straight from the correlator, which must hold
+  // the values of the slot load for every word of the slot.
+  logic [15:0] sva_code_load;
+  logic [15:0] sva_carr_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_code_load <= '0;
+      sva_carr_load <= '0;
+    end else begin
+      if (lane_slot_load) begin
+        sva_code_load <= lane_code_hi;
+      end
+      if (load_carr) begin
+        sva_carr_load <= lane_carr_hi;
+      end
+    end
+  end
+
+  a_code_word_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) w2_valid |-> lane_code_hi == sva_code_load);
+
+  a_carr_word_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) w1_valid |-> lane_carr_hi == sva_carr_load);
 
   // ---------------------------------------------------------------------------
   // Values of a word's position stages
@@ -73,6 +99,7 @@ bind ga_trk_corr_lanes ga_trk_corr_lanes_sva u_sva (
     .rst_n         (rst_n),
     .lane_slot_load(lane_slot_load),
     .lane_code_hi  (lane_code_hi),
+    .lane_carr_hi  (lane_carr_hi),
     .lane_spacing  (lane_spacing),
     .lane_adv      (lane_adv),
     .load_carr     (load_carr),

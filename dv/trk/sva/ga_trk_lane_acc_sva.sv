@@ -64,6 +64,11 @@ module ga_trk_lane_acc_sva (
     end
   end
 
+  // Rows are loaded before a slot's first word and after the previous
+  // slot has drained, and the accumulators merge the two on that basis.
+  a_rows_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_wr_rows != 3'd0 |-> !acc_valid);
+
   a_acc_next :
   assert property (@(posedge clk) disable iff (!rst_n) sva_started |-> acc_q == sva_acc);
 
@@ -83,7 +88,7 @@ bind ga_trk_lane_acc ga_trk_lane_acc_sva u_sva (
     .acc_restart(acc_restart),
     .acc_sum    (acc_sum),
     .acc_carry  (acc_carry),
-    .acc_now    (acc_now),
+    .acc_now    (acc_rd_data),
     .acc_new    (acc_new),
     .acc_wr_rows(acc_wr_rows),
     .acc_wr_data(acc_wr_data),

@@ -7,41 +7,36 @@ module ga_trk_lane_bound_sva (
     input logic        rst_n,
     input logic        bound_adv,
     input logic [15:0] bound_step,
-    input logic [15:0] bound_room,
+    input logic [16:0] bound_rem,
     input logic [ 3:0] bound_lane
 );
 
   // ---------------------------------------------------------------------------
   // Shadow division
   // ---------------------------------------------------------------------------
-  // The room of one advance is divided when the next advance registers the
-  // result, and only if the step held between the two. Steps of 2^13 and
-  // above are outside the remainder width and are not checked.
-  logic [15:0] sva_room;
-  logic [15:0] sva_step;
-  logic [ 3:0] sva_expect;
-  logic        sva_loaded;
-  logic        sva_check;
+  // The first step room - 8 W arrives as bound_rem, and an advance registers
+  // the quotient of room = bound_rem + 8 W by the step of that advance.
+  // Rooms outside 16 bits are not first steps of a room and steps of 2^13
+  // and above are outside the remainder width, and neither is checked.
+  logic [3:0] sva_expect;
+  logic       sva_check;
+  int         sva_room;
 
-  function automatic logic [3:0] last_lane(input logic [15:0] room, input logic [15:0] step);
+  function automatic logic [3:0] last_lane(input int room, input logic [15:0] step);
     int unsigned lanes;
-    lanes = (step == 16'd0) ? 15 : int'(room) / int'(step);
+    lanes = (step == 16'd0) ? 15 : room / int'(step);
     return (lanes > 15) ? 4'd15 : 4'(lanes);
   endfunction
 
+  assign sva_room = int'($signed(bound_rem)) + 8 * int'(bound_step);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sva_room   <= '0;
-      sva_step   <= '0;
       sva_expect <= '0;
-      sva_loaded <= 1'b0;
       sva_check  <= 1'b0;
     end else if (bound_adv) begin
-      sva_room   <= bound_room;
-      sva_step   <= bound_step;
-      sva_loaded <= 1'b1;
       sva_expect <= last_lane(sva_room, bound_step);
-      sva_check  <= sva_loaded && (bound_step == sva_step) && (bound_step < 16'h2000);
+      sva_check  <= (sva_room >= 0) && (sva_room < 65536) && (bound_step < 16'h2000);
     end
   end
 
@@ -58,6 +53,6 @@ bind ga_trk_lane_bound ga_trk_lane_bound_sva u_sva (
     .rst_n     (rst_n),
     .bound_adv (bound_adv),
     .bound_step(bound_step),
-    .bound_room(bound_room),
+    .bound_rem (bound_rem),
     .bound_lane(bound_lane)
 );

@@ -5,7 +5,6 @@
 module ga_trk_lane_carrier_sva (
     input logic        clk,
     input logic        rst_n,
-    input logic        carr_load,
     input logic [15:0] carr_word_hi,
     input logic        carr_adv,
     input logic [15:0] carr_phase_hi,
@@ -19,8 +18,8 @@ module ga_trk_lane_carrier_sva (
   // ---------------------------------------------------------------------------
   // The phase follows the two position stages and word stage 1, and the
   // index of lane k is ((phase + 2048 + k x C) mod 2^16) >> 12 with the
-  // carrier word of word stage 1.
-  logic [15:0] sva_word;
+  // carrier word of word stage 1. The word's hold over a slot is checked in
+  // ga_trk_corr_lanes_sva.
   logic [15:0] sva_phase [3];
   logic [63:0] sva_expect;
   logic [ 3:0] sva_filled;
@@ -37,14 +36,10 @@ module ga_trk_lane_carrier_sva (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sva_word   <= '0;
       sva_phase  <= '{default: '0};
       sva_expect <= '0;
       sva_filled <= '0;
     end else begin
-      if (carr_load) begin
-        sva_word <= carr_word_hi;
-      end
       if (carr_adv) begin
         sva_phase[0]  <= carr_phase_hi;
         sva_phase[1]  <= sva_phase[0];
@@ -53,7 +48,7 @@ module ga_trk_lane_carrier_sva (
       sva_phase[2]  <= sva_phase[1];
       sva_filled[2] <= sva_filled[1];
       sva_filled[3] <= sva_filled[2];
-      sva_expect    <= lane_indices(sva_phase[2], sva_word);
+      sva_expect    <= lane_indices(sva_phase[2], carr_word_hi);
     end
   end
 
@@ -65,7 +60,6 @@ endmodule
 bind ga_trk_lane_carrier ga_trk_lane_carrier_sva u_sva (
     .clk          (clk),
     .rst_n        (rst_n),
-    .carr_load    (carr_load),
     .carr_word_hi (carr_word_hi),
     .carr_adv     (carr_adv),
     .carr_phase_hi(carr_phase_hi),

@@ -5,8 +5,6 @@
 module ga_trk_lane_chip_sva (
     input logic        clk,
     input logic        rst_n,
-    input logic        chip_load,
-    input logic [15:0] chip_code_hi,
     input logic [17:0] chip_dither_ofs,
     input logic [ 4:0] chip_spacing,
     input logic        chip_adv,
@@ -179,8 +177,6 @@ endmodule
 bind ga_trk_lane_chip ga_trk_lane_chip_sva u_sva (
     .clk            (clk),
     .rst_n          (rst_n),
-    .chip_load      (chip_load),
-    .chip_code_hi   (chip_code_hi),
     .chip_dither_ofs(chip_dither_ofs),
     .chip_spacing   (chip_spacing),
     .chip_adv       (chip_adv),

@@ -19,8 +19,9 @@ module ga_trk_lane_mix_sva (
   // ---------------------------------------------------------------------------
   // Reference products
   // ---------------------------------------------------------------------------
-  // Each lane term is its offset value plus its carry, less 32, and must be
-  // mi or mq of the table, or zero for a masked lane.
+  // Each lane term is its offset value, negated modulo 64 when its carry is
+  // set, less 32, and must be mi or mq of the table, or zero for a masked
+  // lane.
   function automatic int table_value(input int index);
     int values[16] = '{7, 6, 5, 3, 0, -3, -5, -6, -7, -6, -5, -3, 0, 3, 5, 6};
     return values[index & 15];
@@ -33,7 +34,7 @@ module ga_trk_lane_mix_sva (
   endfunction
 
   function automatic int lane_term(input logic [5:0] value, input logic carry);
-    return int'((value + 6'(carry)) & 6'h3f) - 32;
+    return int'(((value ^ {6{carry}}) + 6'(carry)) & 6'h3f) - 32;
   endfunction
 
   function automatic logic lanes_fit(input logic [63:0] data, input logic [63:0] index,

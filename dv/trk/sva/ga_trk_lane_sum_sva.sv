@@ -29,7 +29,7 @@ module ga_trk_lane_sum_sva (
   typedef int sums_t[ACCS];
 
   function automatic int lane_term(input logic [5:0] value, input logic carry);
-    return int'((value + 6'(carry)) & 6'h3f) - 32;
+    return int'(((value ^ {6{carry}}) + 6'(carry)) & 6'h3f) - 32;
   endfunction
 
   function automatic int chip_sum(input logic [95:0] value, input logic [15:0] neg,
