@@ -33,7 +33,7 @@ module trk_cover_points #(
     input logic [           1:0] loop_out_type,
     input logic [          63:0] loop_out_data,
     input logic [CHANNELS-1:0]   loop_live,
-    input logic [4*CHANNELS-1:0] ch_code
+    input logic [3*CHANNELS-1:0] ch_rest
 );
 
   `include "ga_trk_defs.vh"
@@ -64,12 +64,13 @@ module trk_cover_points #(
   // Running channels
   // ---------------------------------------------------------------------------
   // The loop engine's status code is {1, state[1:0], outstanding} for a live
-  // channel, so PULL_IN and TRACK are the live codes with bit 2 set.
+  // channel, so PULL_IN and TRACK are the live codes with bit 2 set. Bit 3
+  // of each code is loop_live and bits 2:0 are held in rest_q.
   logic [CHANNELS-1:0] running;
 
   always_comb begin
     for (int chan = 0; chan < CHANNELS; chan++) begin
-      running[chan] = ch_code[4*chan+3] && ch_code[4*chan+2];
+      running[chan] = loop_live[chan] && ch_rest[3*chan+2];
     end
   end
 
@@ -147,7 +148,7 @@ module trk_cover_points #(
 endmodule
 
 // -----------------------------------------------------------------------------
-// Report FIFO and measurement reads, bound into ga_trk_regs_store
+// Report FIFO and measurement reads, bound into ga_trk_regs
 // -----------------------------------------------------------------------------
 module trk_cover_points_store (
     input logic        clk,
@@ -380,10 +381,10 @@ bind ga_trk trk_cover_points #(
     .loop_out_type (loop_out_type),
     .loop_out_data (loop_out_data),
     .loop_live     (loop_live),
-    .ch_code       (u_loop.u_status.ch_code)
+    .ch_rest       (u_loop.u_status.rest_q)
 );
 
-bind ga_trk_regs_store trk_cover_points_store u_cover_points (
+bind ga_trk_regs trk_cover_points_store u_cover_points (
     .clk              (clk),
     .rst_n            (rst_n),
     .regs_drop        (regs_drop),
@@ -432,7 +433,7 @@ bind ga_trk_lane_acc trk_cover_points_acc u_cover_points (
     .rst_n      (rst_n),
     .acc_valid  (acc_valid),
     .acc_restart(acc_restart),
-    .acc_now    (acc_now),
+    .acc_now    (acc_rd_data),
     .acc_sum    (acc_sum),
     .acc_carry  (acc_carry)
 );
