@@ -529,24 +529,15 @@ and by every entry that clears a command.
 6 Registers unit
 ================
 
-6.1 Modules
------------
+6.1 Module
+----------
 
-ga_trk_regs is split into the modules below, each in its own file and
-connected by name in ga_trk_regs.v.
-
-==================  ===========================================================
-module              contents
-==================  ===========================================================
-ga_trk_regs_apb     address decode, access phase, wait states, pslverr, read
-                    data merge, STATUS, ID and CHAN_STATUS words
-ga_trk_regs_config  CTRL, IF_WORD, TIC, TIC_PERIOD, report enables, interrupt
-                    and error registers, DROP_COUNT, LOAD, irq
-ga_trk_regs_cmd     staging registers, CMD checks, command issue and its copy
-ga_trk_regs_coef    COEF write buffer and coefficient port
-ga_trk_regs_store   loop output port, report FIFO, measurement rows, SEQ,
-                    written vector, RAM port and its read pipeline
-==================  ===========================================================
+ga_trk_regs is one module in ga_trk_regs.v. Its sections hold the address
+decode and access phase, the bank configuration and interrupt registers,
+the command staging and issue, the coefficient buffer, and the report FIFO,
+measurement rows and RAM port. It is kept as one module because the flow
+synthesizes each module on its own, and one module lets the decode and the
+read data merge be shared.
 
 6.2 Decode and read data
 ------------------------
@@ -555,8 +546,8 @@ The page and word index of paddr are registered in every cycle. APB holds
 paddr and pwdata from the setup phase to the end of the access, so in every
 access phase these flops hold the decode of the address on the bus, and the
 register selects, the read data and regs_st_chan are timed from flops. Each
-module forms the read word of its own registers, which is zero unless one
-of them is selected, and ga_trk_regs_apb merges the words by OR.
+group of registers forms its own read word, which is zero unless one of its
+registers is selected, and the words are merged by OR.
 
 The checks that decide pslverr are registered one cycle ahead in the same
 way: the OP and CHANNEL fields of a CMD write, the TIC_PERIOD range and the
