@@ -1499,10 +1499,10 @@ START_DONE acts only on a channel that a START has put in WAIT, so a
 started channel gives at most three reports without an INT (its
 START_DONE, a LATE or an overrun that makes it LOST, and a STOP), and the
 FIFO of four is full only after two STARTs. The first 32 cycles after
-reset clear the coefficient rows, a START takes 17 microcode steps and
-three row writes, and an update takes 66 microcode steps before its row
-writes, so the first prompt report comes about 130 cycles after reset and
-a dropped prompt report about 163. The long report cover checks from step
+reset clear the coefficient rows, a START takes 24 microcode steps and
+three row writes, and an update takes 88 microcode steps before its row
+writes, so the first prompt report comes about 159 cycles after reset and
+a dropped prompt report about 199. The long report cover checks from step
 160 on and the update rule cover from step 100 on, which spares the solver
 the shorter depths.
 
@@ -1518,9 +1518,9 @@ task                           mode    content
 report_flow prove_c4f4         prove   k-induction, depth 10, FIFO depth 4
 report_flow prove_c4f64        prove   k-induction, depth 10, FIFO depth 64
 report_flow cover_short_c4f4   cover   depth 40, FIFO depth 4
-report_flow cover_long_c4f4    cover   steps 160 to 166, FIFO depth 4
+report_flow cover_long_c4f4    cover   steps 160 to 210, FIFO depth 4
 update_rule prove_c4           prove   k-induction, depth 8
-update_rule cover_c4           cover   steps 100 to 140
+update_rule cover_c4           cover   steps 100 to 170
 =============================  ======  ================================================
 
 Every task uses ``smtbmc bitwuzla`` and passes. Induction closes at depth
@@ -1646,7 +1646,7 @@ boolean expression each in ``dv/coverage/trk_cover_points.sv``. Most of
 them use the ports and the unit interconnect of ga_trk and are bound into
 it. The running channels are read from the status codes of
 ga_trk_loop_status. A condition that reaches no unit port is taken from
-the module that forms it, with a checker bound into ga_trk_regs_store
+the module that forms it, with a checker bound into ga_trk_regs
 (report FIFO, SEQ and measurement reads), ga_trk_corr_front (epochs and
 integration lengths), ga_trk_corr (TIC lanes), ga_trk_corr_tic (TIC
 steps), ga_trk_lane_acc (saturation) or ga_trk_loop_path (FLL modes).
@@ -1807,11 +1807,11 @@ arm of ``sl_state``                SL_* codes
 ``ga_trk_corr_tic.v`` default arm  the 8 BK_* codes fill the 3 bits of
                                    ``bk_state``
 ``ga_trk_lane_mix.v`` default arm  all 32 keys of ``row_value`` are listed
-``ga_trk_regs_apb.v`` zero status  ``regs_st_exists`` is the constant 1 with
+``ga_trk_regs.v`` zero status      ``regs_st_exists`` is the constant 1 with
                                    48 channels
 ``ga_trk_loop_seq.v`` OP test      a CMD write with OP 0 is refused at the
                                    write
-``ga_trk_regs_config.v`` LOAD      a block and an update end well within the
+``ga_trk_regs.v`` LOAD             a block and an update end well within the
 counters held at their maximum     65,535 and 255 cycles of the counters
 =================================  ==========================================
 

@@ -20,8 +20,8 @@ prove: depth 10
 cover: mode cover
 short: depth 40
 long: depth 210
-# Long runs check from step 160 only, because the checks below step 163,
-# where the first prompt report can be dropped, take most of the time.
+# Long runs check from step 160 only, because the checks below it take
+# most of the time and the first prompt report is dropped near step 199.
 long: skip 160
 ~long: timeout 300
 long: timeout 1150
