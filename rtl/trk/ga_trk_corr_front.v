@@ -423,7 +423,7 @@ module ga_trk_corr_front #(
   assign f3_event = f3_found && !f3_pass;
   assign f3_tok_int = f3_event && f3_ends;
   assign f3_tok_restart = f3_event && (f3_ends || f3_first_epoch);
-  assign f3_tok_last = (act_stop ? f3_pos_word : (&f3_word)) && (!f3_found || f3_pass);
+  assign f3_tok_last = (act_stop ? f3_pos_word : (f3_word == LAST_WORD)) && (!f3_found || f3_pass);
 
   // One integration at a time, into an empty queue register, so that
   // entries keep their order.

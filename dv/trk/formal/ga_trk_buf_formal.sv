@@ -73,9 +73,9 @@ module ga_trk_buf_formal #(
   // either. The cover tasks drive a fixed trace instead, because a free one
   // is too slow to search at their depth. The bank is enabled, channel 0 is
   // started at sample 0, one COEF word is written, a TIC is armed and
-  // RPT_HI is read. SCRIPT_FAST then sends a sample every cycle from the end
-  // of the coefficient clear, which overruns the block after the one that
-  // runs channel 0. SCRIPT_EARLY sends a sample every cycle from the CTRL
+  // RPT_HI is read. SCRIPT_FAST then can send a sample every cycle from the end
+  // of the coefficient clear, which can overrun the block after the one that
+  // runs channel 0. SCRIPT_EARLY can send a sample every cycle from the CTRL
   // write, so that two blocks are handed over before channel 0 is live. Its
   // TIC lies beyond the trace, because a set-complete marker would hold
   // block 0 until the loop engine starts. SCRIPT_PACED sends samples once
@@ -149,7 +149,10 @@ module ga_trk_buf_formal #(
     endcase
   end
 
-  assign script_valid = script_run && ((SCRIPT != SCRIPT_PACED) || !u_trk.corr_busy);
+  // After the start the fast and early traces leave each sample to the
+  // solver, so that the covers that need a buffer write to meet a correlator
+  // request do not hang on one fixed phase of the correlator schedule.
+  assign script_valid = script_run && ((SCRIPT == SCRIPT_PACED) ? !u_trk.corr_busy : free_valid);
 
   always @(posedge clk) begin
     if (!rst_n) begin

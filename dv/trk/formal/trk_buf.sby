@@ -21,10 +21,11 @@ prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: vcd off
-fast: depth 80
-early: depth 60
-paced: depth 90
-timeout 300
+fast: depth 110
+early: depth 100
+paced: depth 130
+~early: timeout 300
+early: timeout 900
 
 [engines]
 smtbmc yices
