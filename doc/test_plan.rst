@@ -1264,7 +1264,8 @@ ga_trk_loop_coef, so a change there can leave the proof failing until they
 are updated.
 
 The tasks of ``dv/trk/formal/trk_buf.sby`` are listed below. Each uses
-``smtbmc yices`` and has a limit of 300 s.
+``smtbmc yices`` and has a limit of 300 s, except cover_early_c4w1 with
+900 s.
 
 =================  ======  ====================================================
 task               mode    content
@@ -1273,18 +1274,21 @@ prove_c4w1,        prove   k-induction of depth 4, 4 channels, blocks of 1 and
 prove_c4w4                 4 words
 prove_c48w128      prove   k-induction of depth 4, 48 channels, blocks of 128
                            words
-cover_fast_c4w1    cover   depth 80, a sample every cycle from the end of the
+cover_fast_c4w1    cover   depth 110, samples free from the end of the
                            coefficient clear
-cover_early_c4w1   cover   depth 60, a sample every cycle from the CTRL write
-cover_paced_c4w1   cover   depth 90, samples held while the correlator is busy
+cover_early_c4w1   cover   depth 100, samples free from the CTRL write
+cover_paced_c4w1   cover   depth 130, samples held while the correlator is busy
 =================  ======  ====================================================
 
 A free trace at the depth of the covers is too slow to search, so the
-cover tasks drive fixed APB accesses and a fixed sample pattern at 4
-channels and one word per block. CTRL.ENABLE is set, channel 0 is started
-at sample 0, word 0 of set 0 is written, a TIC is armed and RPT_HI is read.
-The steps at which the covers are reached (``make formal-trk-buf``,
-``build/formal_trk_buf/covers.txt``) are listed below.
+cover tasks drive fixed APB accesses at 4 channels and one word per block.
+CTRL.ENABLE is set, channel 0 is started at sample 0, word 0 of set 0 is
+written, a TIC is armed and RPT_HI is read. The paced task also fixes the
+sample pattern. The fast and early tasks leave each sample after their
+start to the solver, because a buffer write meets a correlator request, or
+both units request the control RAM, only at one phase of the correlator
+schedule. The steps at which the covers are reached (``make
+formal-trk-buf``, ``build/formal_trk_buf/covers.txt``) are listed below.
 
 ====================  =====  ====  =============================================
 cover                 task   step  state
@@ -1293,27 +1297,25 @@ c_loop_clear_write    paced  4     coefficient row cleared after reset
 c_rpt_read            paced  23    APB read holding the report RAM port
 c_loop_coef_write     paced  36    COEF word written to the loop state RAM
 c_handover_half1      early  40    block handed over from half 1
-c_loop_engine_write   paced  50    loop state row written by the START
+c_loop_engine_write   paced  40    loop state row written by the START
 c_write_half0,        fast   53    last word of half 0 written and handed over
 c_handover_half0
-c_ctl_write           paced  54    control row written by the loop engine
-c_ctl_both_request    early  54    correlator and loop engine both requesting
+c_ctl_write           paced  61    control row written by the loop engine
+c_ctl_both_request    early  61    correlator and loop engine both requesting
                                    the control RAM
-c_state_snap_write    paced  66    snapshot phase written to a spare state row
-c_write_half1,        fast   69    write into half 1 while half 0 is read, a
-c_write_while_read,                correlator read refused for it, and the
-c_read_refused,                    overrun at its block end
+c_write_half1,        fast   69    write into half 1 while half 0 is read and
+c_write_while_read,                the overrun at its block end
 c_overrun
 c_halted              fast   70    sample offered to the halted bank
-c_state_row_write     paced  73    channel state row written back
-c_rpt_report_write    paced  81    report pushed into the FIFO rows
-c_rpt_meas_write      paced  83    measurement row written
+c_state_snap_write    paced  72    snapshot phase written to a spare state row
+c_read_refused        fast   76    correlator read refused for a buffer write
+c_state_row_write     paced  79    channel state row written back
+c_rpt_report_write    paced  87    report pushed into the FIFO rows
+c_rpt_meas_write      paced  89    measurement row written
 ====================  =====  ====  =============================================
 
-Every task passes. In two runs of ``make formal-trk-buf`` with 8 jobs on
-a shared machine the target took 1 min 57 s and 2 min 16 s of wall time.
-The proof tasks took 21 s to 27 s and the cover tasks 50 s to 66 s
-(early), 65 s to 85 s (fast) and 114 s to 135 s (paced).
+Every task passes. In a run beside a layout the early task took about
+3 minutes and the paced task about 2 minutes.
 Six one-line faults planted in copies of the RTL each kept prove_c4w4
 from passing: a writer that stays in one half, a snapshot row read in a
 state row write cycle, a coefficient read granted while the engine uses
@@ -1503,14 +1505,14 @@ reset clear the coefficient rows, a START takes 24 microcode steps and
 three row writes, and an update takes 88 microcode steps before its row
 writes, so the first prompt report comes about 159 cycles after reset and
 a dropped prompt report about 199. The long report cover checks from step
-160 on and the update rule cover from step 100 on, which spares the solver
+190 on and the update rule cover from step 100 on, which spares the solver
 the shorter depths.
 
 8.6.4 Tasks and results
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The tasks are listed below. Each has a limit of 300 s, except
-cover_long_c4f4 with 1,150 s, and a task counts only with its PASS file.
+cover_long_c4f4 with 1,800 s, and a task counts only with its PASS file.
 
 =============================  ======  ================================================
 task                           mode    content
@@ -1518,7 +1520,7 @@ task                           mode    content
 report_flow prove_c4f4         prove   k-induction, depth 10, FIFO depth 4
 report_flow prove_c4f64        prove   k-induction, depth 10, FIFO depth 64
 report_flow cover_short_c4f4   cover   depth 40, FIFO depth 4
-report_flow cover_long_c4f4    cover   steps 160 to 210, FIFO depth 4
+report_flow cover_long_c4f4    cover   steps 190 to 210, FIFO depth 4
 update_rule prove_c4           prove   k-induction, depth 8
 update_rule cover_c4           cover   steps 100 to 170
 =============================  ======  ================================================

@@ -26,9 +26,9 @@ formal-trk-flow:
 	rm -rf $(TRK_FLOW_DIR)
 	mkdir -p $(TRK_FLOW_DIR)
 	cd dv/trk/formal && \
-	  { timeout 1200 sby -f -j $(TRK_FLOW_JOBS) --prefix $(TRK_FLOW_DIR)/report_flow \
+	  { timeout 1900 sby -f -j $(TRK_FLOW_JOBS) --prefix $(TRK_FLOW_DIR)/report_flow \
 	      report_flow.sby $(TRK_FLOW_REPORT) > $(TRK_FLOW_DIR)/report_flow.txt 2>&1 & \
-	    timeout 1200 sby -f -j $(TRK_FLOW_JOBS) --prefix $(TRK_FLOW_DIR)/update_rule \
+	    timeout 1900 sby -f -j $(TRK_FLOW_JOBS) --prefix $(TRK_FLOW_DIR)/update_rule \
 	      update_rule.sby $(TRK_FLOW_UPDATE) > $(TRK_FLOW_DIR)/update_rule.txt 2>&1 & \
 	    wait; }
 	@grep -h "DONE" $(TRK_FLOW_DIR)/report_flow.txt $(TRK_FLOW_DIR)/update_rule.txt

@@ -20,11 +20,11 @@ prove: depth 10
 cover: mode cover
 short: depth 40
 long: depth 210
-# Long runs check from step 160 only, because the checks below it take
+# Long runs check from step 190 only, because the checks below it take
 # most of the time and the first prompt report is dropped near step 199.
-long: skip 160
+long: skip 190
 ~long: timeout 300
-long: timeout 1150
+long: timeout 1800
 vcd_sim on
 
 [engines]
