@@ -1504,7 +1504,7 @@ FIFO of four is full only after two STARTs. The first 32 cycles after
 reset clear the coefficient rows, a START takes 24 microcode steps and
 three row writes, and an update takes 88 microcode steps before its row
 writes, so the first prompt report comes about 159 cycles after reset and
-a dropped prompt report about 199. The long report cover checks from step
+a dropped prompt report at step 201. The long report cover checks from step
 190 on and the update rule cover from step 100 on, which spares the solver
 the shorter depths.
 

@@ -21,7 +21,7 @@ cover: mode cover
 short: depth 40
 long: depth 210
 # Long runs check from step 190 only, because the checks below it take
-# most of the time and the first prompt report is dropped near step 199.
+# most of the time and the first prompt report is dropped at step 201.
 long: skip 190
 ~long: timeout 300
 long: timeout 1800

@@ -166,7 +166,7 @@ Measured results of the bank, each with the make target that measured it:
 | standard cells of the bank, SRAM macros excluded, with 136 integrated clock gates | 29,590 | under 30,000 | `make synth-trk` |
 | worst slow-corner setup slack at 65.472 MHz, netlist before placement | +4.29 ns | no negative slack | `make synth-trk` |
 | deliberate test bugs (mutants) of the bank | 32 of 34 killed, 2 proved equivalent (T18 by eqy, T31 by a SymbiYosys miter of the loop sequencer), none waived, none open | every row killed or proved, at most two waived | `make mutants-trk` |
-| RTL line and branch coverage over the 33 top-level tests, after listed exclusions | 100% (432 of 432) and 99.8% (651 of 652), 99.1% and 99.2% before | 90% | `make coverage-trk` |
+| RTL line and branch coverage over the 33 top-level tests, after listed exclusions | 100% (472 of 472) and 100% (692 of 692), 99.2% and 99.4% before | 90% | `make coverage-trk` |
 | cover points of the bank | 46 of 46 hit | every point hit | `make coverage-trk` |
 | block buffer never writes the half being read, and flags an overrun instead | proved by k-induction (depth 4) at 4 channels with blocks of 1 and 4 words and at 48 channels and 128 words, whole bank with free ports | SymbiYosys proof at reduced size | `make formal-trk-buf` |
 | one user of each of the five RAM ports in any cycle | proved by k-induction (depth 4) at the same sizes | SymbiYosys proof at reduced size | `make formal-trk-buf` |
@@ -176,14 +176,13 @@ Measured results of the bank, each with the make target that measured it:
 | control rows read as one: no command of a channel taken in the cycle of a row grant of that channel or between its row 0 and row 2 grants | proved by k-induction (depth 8) at 4 channels, loop engine with free neighbours | SymbiYosys proof at reduced size | `make formal-trk-flow` |
 | a slot held at the interlock while its channel is stopped reads nothing, and no snapshot goes to a channel that is not running at the TIC | 0 mismatches in trk_gap_held_cmd (166,991 checks) and trk_gap_held_tic (81,999) | interface datasheet 7.1, design specification 3.1 | `make test-trk_gap_held_cmd`, `make test-trk_gap_held_tic` |
 | synthesized netlist started from X | pready and irq low in reset, pready, pslverr and irq known in every cycle after the release, ID read in the first cycle allowed, every register at its header reset value | every control output known after reset | `make test-gl_trk_reset_x` |
-| layout: die and core area | 1.984 mm2 (2,480 x 800 um) and 1.845 mm2 | | `make pnr-trk` |
-| layout: utilization, cells and macros over core | 59.6% | | `make pnr-trk` |
-| layout: standard cells after layout, macros, fill and decap apart | 49,415 | | `make pnr-trk` |
-| layout: hold repair cells among them | 7,315 | | `make pnr-trk` |
-| layout: nets routed, router DRC violations | 49,716 of 49,716, 0 | every net routed, no violation | `make pnr-trk` |
-| layout: worst setup slack, slow and fast corner, clock uncertainty 0.3 ns | +0.801 ns, +4.306 ns | no negative slack | `make pnr-trk` |
-| layout: worst hold slack, slow and fast corner, clock uncertainty 0.3 ns | +0.584 ns, +0.076 ns | no negative slack | `make pnr-trk` |
-| synthesized netlist, one channel at 45 dB-Hz from START over 13 ms, seed 101 | 13 reports, 5 measurement sets and all CHAN_STATUS and CMD_ERR words equal to the model (1,939 checks, 236 s in Icarus) | the netlist passes one top-level test | `make test-gl_trk_single` |
+| layout with the clock gates, release 1.4 RTL before the rework (commit cd1c4c7): die and core area | 1.984 mm2 (2,480 x 800 um) and 1.845 mm2 | | `make pnr-trk` |
+| the same layout: utilization, cells and macros over core | 57.8% | | `make pnr-trk` |
+| the same layout: standard cells after layout, macros, fill and decap apart, and hold repair cells among them | 43,418 and 5,919 | | `make pnr-trk` |
+| the same layout: nets routed, router DRC violations | 43,688 of 43,688, 0 | every net routed, no violation | `make pnr-trk` |
+| the same layout: worst setup slack, slow and fast corner, clock uncertainty 0.3 ns | +0.591 ns, +4.252 ns | no negative slack | `make pnr-trk` |
+| the same layout: worst hold slack, slow and fast corner, clock uncertainty 0.3 ns | +0.596 ns, +0.078 ns | no negative slack | `make pnr-trk` |
+| synthesized netlist with the clock gates, release 1.4 RTL before the rework, one channel at 45 dB-Hz from START over 13 ms, seed 101 | 13 reports, 5 measurement sets and all CHAN_STATUS and CMD_ERR words equal to the model (1,939 checks) | the netlist passes one top-level test | `make test-gl_trk_single` |
 
 The performance figures are those of the bit-exact model. They carry over to the RTL as far as the short runs above, in which the RTL matched the model bit for bit.
 
@@ -228,6 +227,8 @@ Each line names an open item and its reason.
 - The specification says a job without a usable capture ends at once with NO_CAPTURE but gives no cycle figure. `make test-top_abort_units` sees the result written 4 cycles after the push, and the tests allow up to 1,000 cycles.
 - RES_* reads reach the 4-wait-state limit of the specification when they meet a result write and a job take, which leaves no margin.
 - The bank meets its limit of 30,000 cells with 410 to spare (29,590, `make synth-trk`). Of the 9,648 cells removed since release 1.4, 5,328 come from the clock gates that syn/trk/synth_gate.tcl has the synthesis insert, and the rest from the RTL rework. The clock gates exist only in the netlist: the Verilator tests, proofs and mutants run the RTL with its enables, the gate-level tests of `make gl-trk` are the only simulation of the gated netlist, and they run without timing, so the enable timing of the gates is judged by the layout's timing checks alone. The script wraps the flow's flop mapping and depends on the flow calling dfflibmap once, which the flow version in use does.
+- LAYOUT_PLACEHOLDER
+- `make pnr` now also judges the cell limit of each layout's own synthesis and runs the gate-level tests on that netlist. `make pnr-acq` was not run again after that change. The acquisition engine's RTL, configuration and SDC are unchanged since its last layout, whose figures are given above, and `make synth-acq` gives 29,355 cells.
 - The registers unit was merged into one module of 1,077 lines in rtl/trk/ga_trk_regs.v, over the house limit of about 600 lines of logic per file. Kept as five modules it synthesizes to 311 cells more, because the flow synthesizes each module on its own, and that would leave 99 cells of margin.
 - An update of the loop engine now takes up to 99 cycles (LOAD.UPDATE, `make test-trk_multi`), against 75 before the rework and at most 128 allowed. A command can wait behind an update that long, and the earlier probe of the 200-cycle take bound of interface datasheet 5.1 (worst take 64 cycles) was not repeated on this RTL.
 - The performance runs of the tracking bank miss two of their five figures with the example sets (`make accept-trk`): the steady-state carrier phase error is 18.85 deg against 10 deg and the code error 0.0633 chip against 0.05 chip, with 3 of 24 trials not in TRACK within 1.5 s, and TRACK is left in 5 of 20 dynamics trials. The pull-in (95 of 100), fixed-point loss and loss-of-signal figures are met.
@@ -241,14 +242,14 @@ Each line names an open item and its reason.
 - trk_gap_held_cmd reaches the in-time outcome only with its control write, whose sample lies in the block after the held one. Every START with its sample in the held block comes out too late, because it can only be taken once the update has made the channel LOST, when the held slot has already given up. The model replays each such START both ways, so either outcome would be judged.
 - A probe outside the suite swept STOP and CONFIG over the row reads of running channels, STARTs around the end of a held slot's update and CONFIGs of 48 running channels against the 200-cycle take bound (worst take 64 cycles), and found no fault. Its 48-channel run was not compared with the model, because its own placement put commands where either outcome is allowed, and an overrun or a CTRL.ENABLE clear between the row 0 and row 2 grants was not run.
 - A command still waiting for the loop engine at an overrun is taken after the LOST sweep, in the halted bank. A START then leaves its channel in WAIT with the command outstanding until CTRL.ENABLE is cleared, and a STOP turns a LOST (OVERRUN) channel IDLE. Interface datasheet 5.6 does not say what becomes of such a command. This was found by reading the RTL and was not simulated.
-- The long cover task of the report flow proof took 229 s of its limit of 1,150 s in a run beside a layout (`make formal-trk-flow`, 3 min 50 s in all). It reaches its last cover at step 163 of 166.
+- The update of the reworked loop engine is longer, so the first dropped prompt report of the long report flow cover comes at step 201 instead of 163. The task now checks steps 190 to 210 only, with a limit of 1,800 s. In a run beside a layout it reached its last cover at step 201 after 27 minutes, close to that limit, so this task sets the time of `make formal-trk-flow` and of CI. The buffer proof covers of the fast and early tasks leave the samples after their start to the solver, because their fixed sample pattern no longer met the reworked correlator schedule.
 - trk_multi eases the phase lock test (COS_THR 100 and a pull-in LOCK_N of 5) so that all 48 channels reach TRACK in its run time, and its second channels on the same signals use 1 ms integrations only. With the example sets several channels took up to 600 ms or did not reach TRACK, in line with the steady-state miss above.
 - trk_traffic checks each register write under traffic against every placement that interface datasheet 3.4 allows, and trk_gap_win_cmd issues commands inside IF_WORD windows and a START within 200 cycles of an IF_WORD or SPACING write, which the model replays with either value. The bank took the value in write order every time, so the other outcome that the datasheet allows was never exercised. Commands inside RPT_EN and TIC_HI windows are not issued, a TIC arm and a COEF write to an unused set are applied where the model puts them, and the update-rule check is paused inside a window.
 - The correlator's snapshot is exact for code words below 2^30 and the lanes need the upper half of the code word at or below 4,369. The code word range of the interface datasheet keeps both. The correlator's checker reads internal signals of the lanes, so a rework of the lanes must update its bind.
 - LOAD.BLOCK with every epoch and the TIC in one block exceeds the design estimate of 7,664 cycles (doc/trk_design.rst section 8), which leaves out the snapshot accesses: 7,645 in `make test-trk_gap_tic_lanes` and up to 7,765 on eleven further seeds of the same test run outside the suite. Every figure is under the 8,192 of one block.
 - The tracking bank proofs leave parts to simulation. The buffer and RAM port proof models the whole bank with free ports but applies reset in the first cycle only, and its covers run on fixed APB and sample traces at 4 channels and one word per block, because a free search did not reach them. The report proof replaces the correlator by free inputs, so the order in which the correlator makes its entries rests on ga_trk_corr_sva in simulation, and it cuts the RAM read data, so the report words read over RPT_LO and RPT_HI rest on ga_trk_regs_sva. The update rule is proved for integrations, and for START_DONE, STOP_DONE, LATE and commands it is checked in simulation only. Both flow proofs run at 4 channels, their covers in a narrowed environment, and DROP_COUNT saturation is never covered. The invariants of all three name internal registers, so an RTL change in those units leaves a proof failing until they are updated.
 - For the buffer and control RAMs, whose ports are shared through an arbiter, the proof shows that one request is served in a cycle. Both units do request in one cycle there, as the covers show. The other three RAMs never see two requests in one cycle.
-- Several cover points of the bank are thin: c_reset_running has 1 hit, c_cmd_state 2, c_cmd_take_at_row0 2 (trk_cov_interlock alone), and c_tic_arm_at_copy and c_tic_skipped rest on timing sweeps of trk_cov_tic alone, so a retimed RTL can lose them (the target then fails). The checker cover c_saturate of the lane accumulators (the early in-phase sum at its limit) is never hit, because it needs the early replica held on the code edge, and it is listed but not judged. Two coverage exclusions rest on reasoning, not proof: the two LOAD counters held at their maximum. The divider's zero divisor is the one branch left unreached.
+- Several cover points of the bank are thin: c_reset_running has 1 hit, c_cmd_state 2, c_cmd_take_at_row0 3 (trk_cov_interlock and trk_gap_stale_cmd), and c_tic_arm_at_copy and c_tic_skipped rest on timing sweeps of trk_cov_tic alone, so a retimed RTL can lose them (the target then fails). The checker cover c_saturate of the lane accumulators (the early in-phase sum at its limit) is never hit, because it needs the early replica held on the code edge, and it is listed but not judged. Two coverage exclusions rest on reasoning, not proof: the two LOAD counters held at their maximum.
 - The gate-level test of the bank keeps its channel in PULL_IN over 13 ms at one sample per cycle. TRACK, LOST, commands other than START, windows, writes under traffic, overrun and a full FIFO are not run on the netlist. The netlist it simulates holds the clock gates of the synthesis script, and the run shows that no zero-delay race between gated and ungated flops changes a result in that test.
 - The tracking model prints a warning when a sample and a CMD write land in the same cycle, because the testbench passes the count of the last sample before that cycle (interface datasheet 5.5) while the model has already taken that cycle's sample. The results are unaffected.
 - `.ci/run` on a clean clone with an empty HOME passed in 16 minutes on 8 cores, with the tracking bank's acceptance runs beside it for 2 of them: lint, elab, all 78 registered tests, coverage and formal of both blocks, and the tracking bank's mutants (32 of 34 killed, 2 proved). A run beside a layout took 44 minutes, which is over the half hour that CI aims at. The acquisition engine's mutant rows run outside CI (`make mutants-acq`), because the engine's RTL has not changed since release 1.0, and they were not run for this release.
