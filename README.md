@@ -227,7 +227,7 @@ Each line names an open item and its reason.
 - The specification says a job without a usable capture ends at once with NO_CAPTURE but gives no cycle figure. `make test-top_abort_units` sees the result written 4 cycles after the push, and the tests allow up to 1,000 cycles.
 - RES_* reads reach the 4-wait-state limit of the specification when they meet a result write and a job take, which leaves no margin.
 - The bank meets its limit of 30,000 cells with 410 to spare (29,590, `make synth-trk`). Of the 9,648 cells removed since release 1.4, 5,328 come from the clock gates that syn/trk/synth_gate.tcl has the synthesis insert, and the rest from the RTL rework. The clock gates exist only in the netlist: the Verilator tests, proofs and mutants run the RTL with its enables, the gate-level tests of `make gl-trk` are the only simulation of the gated netlist, and they run without timing, so the enable timing of the gates is judged by the layout's timing checks alone. The script wraps the flow's flop mapping and depends on the flow calling dfflibmap once, which the flow version in use does.
-- LAYOUT_PLACEHOLDER
+- The layout of the reworked RTL (`make pnr-trk` on commit 7a51d2c, whose correlator front differs from this release only in the comparison that ends a block, which is the same logic at 128 words per block) was started but had not finished when this release was made, so its figures and its gate-level tests on that netlist are not given. The layout figures above are those of the clock-gated synthesis of the release 1.4 RTL, which passed every criterion of `make pnr-trk`. The flow's KLayout DRC and LVS were not run.
 - `make pnr` now also judges the cell limit of each layout's own synthesis and runs the gate-level tests on that netlist. `make pnr-acq` was not run again after that change. The acquisition engine's RTL, configuration and SDC are unchanged since its last layout, whose figures are given above, and `make synth-acq` gives 29,355 cells.
 - The registers unit was merged into one module of 1,077 lines in rtl/trk/ga_trk_regs.v, over the house limit of about 600 lines of logic per file. Kept as five modules it synthesizes to 311 cells more, because the flow synthesizes each module on its own, and that would leave 99 cells of margin.
 - An update of the loop engine now takes up to 99 cycles (LOAD.UPDATE, `make test-trk_multi`), against 75 before the rework and at most 128 allowed. A command can wait behind an update that long, and the earlier probe of the 200-cycle take bound of interface datasheet 5.1 (worst take 64 cycles) was not repeated on this RTL.
