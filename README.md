@@ -175,14 +175,15 @@ Measured results of the bank, each with the make target that measured it:
 | update rule: no control row read of a channel with an integration offered or under update | proved by k-induction (depth 8) at 4 channels, loop engine with free neighbours | SymbiYosys proof at reduced size | `make formal-trk-flow` |
 | control rows read as one: no command of a channel taken in the cycle of a row grant of that channel or between its row 0 and row 2 grants | proved by k-induction (depth 8) at 4 channels, loop engine with free neighbours | SymbiYosys proof at reduced size | `make formal-trk-flow` |
 | a slot held at the interlock while its channel is stopped reads nothing, and no snapshot goes to a channel that is not running at the TIC | 0 mismatches in trk_gap_held_cmd (166,991 checks) and trk_gap_held_tic (81,999) | interface datasheet 7.1, design specification 3.1 | `make test-trk_gap_held_cmd`, `make test-trk_gap_held_tic` |
-| synthesized netlist started from X | pready and irq low in reset, pready, pslverr and irq known in every cycle after the release, ID read in the first cycle allowed, every register at its header reset value | every control output known after reset | `make test-gl_trk_reset_x` |
-| layout with the clock gates, release 1.4 RTL before the rework (commit cd1c4c7): die and core area | 1.984 mm2 (2,480 x 800 um) and 1.845 mm2 | | `make pnr-trk` |
-| the same layout: utilization, cells and macros over core | 57.8% | | `make pnr-trk` |
-| the same layout: standard cells after layout, macros, fill and decap apart, and hold repair cells among them | 43,418 and 5,919 | | `make pnr-trk` |
-| the same layout: nets routed, router DRC violations | 43,688 of 43,688, 0 | every net routed, no violation | `make pnr-trk` |
-| the same layout: worst setup slack, slow and fast corner, clock uncertainty 0.3 ns | +0.591 ns, +4.252 ns | no negative slack | `make pnr-trk` |
-| the same layout: worst hold slack, slow and fast corner, clock uncertainty 0.3 ns | +0.596 ns, +0.078 ns | no negative slack | `make pnr-trk` |
-| synthesized netlist with the clock gates, release 1.4 RTL before the rework, one channel at 45 dB-Hz from START over 13 ms, seed 101 | 13 reports, 5 measurement sets and all CHAN_STATUS and CMD_ERR words equal to the model (1,939 checks) | the netlist passes one top-level test | `make test-gl_trk_single` |
+| layout of the reworked bank (commit 7a51d2c, see the known issues): die and core area | 1.984 mm2 (2,480 x 800 um) and 1.845 mm2 | | `make pnr-trk` |
+| the same layout: utilization, cells and macros over core | 56.0% | | `make pnr-trk` |
+| the same layout: standard cells after layout, macros, fill and decap apart, and hold repair cells among them | 39,329 and 5,908 | | `make pnr-trk` |
+| the same layout: cells of its own synthesis | 29,590 | under 30,000 | `make pnr-trk` |
+| the same layout: nets routed, router DRC violations | 39,589 of 39,589, 0 | every net routed, no violation | `make pnr-trk` |
+| the same layout: worst setup slack, slow and fast corner, clock uncertainty 0.3 ns | +0.494 ns, +4.349 ns | no negative slack | `make pnr-trk` |
+| the same layout: worst hold slack, slow and fast corner, clock uncertainty 0.3 ns | +0.575 ns, +0.061 ns | no negative slack | `make pnr-trk` |
+| synthesized netlist of that layout started from X | pready and irq low in reset, pready, pslverr and irq known in every cycle after the release, ID read in the first cycle allowed, every register at its header reset value (4,919 checks) | every control output known after reset | `make pnr-trk` (`make test-gl_trk_reset_x`) |
+| synthesized netlist of that layout, one channel at 45 dB-Hz from START over 13 ms, seed 101 | 13 reports, 5 measurement sets and all CHAN_STATUS and CMD_ERR words equal to the model (1,947 checks, 374 s in Icarus) | the netlist passes one top-level test | `make pnr-trk` (`make test-gl_trk_single`) |
 
 The performance figures are those of the bit-exact model. They carry over to the RTL as far as the short runs above, in which the RTL matched the model bit for bit.
 
@@ -227,7 +228,7 @@ Each line names an open item and its reason.
 - The specification says a job without a usable capture ends at once with NO_CAPTURE but gives no cycle figure. `make test-top_abort_units` sees the result written 4 cycles after the push, and the tests allow up to 1,000 cycles.
 - RES_* reads reach the 4-wait-state limit of the specification when they meet a result write and a job take, which leaves no margin.
 - The bank meets its limit of 30,000 cells with 410 to spare (29,590, `make synth-trk`). Of the 9,648 cells removed since release 1.4, 5,328 come from the clock gates that syn/trk/synth_gate.tcl has the synthesis insert, and the rest from the RTL rework. The clock gates exist only in the netlist: the Verilator tests, proofs and mutants run the RTL with its enables, the gate-level tests of `make gl-trk` are the only simulation of the gated netlist, and they run without timing, so the enable timing of the gates is judged by the layout's timing checks alone. The script wraps the flow's flop mapping and depends on the flow calling dfflibmap once, which the flow version in use does.
-- The layout of the reworked RTL (`make pnr-trk` on commit 7a51d2c, whose correlator front differs from this release only in the comparison that ends a block, which is the same logic at 128 words per block) was started but had not finished when this release was made, so its figures and its gate-level tests on that netlist are not given. The layout figures above are those of the clock-gated synthesis of the release 1.4 RTL, which passed every criterion of `make pnr-trk`. The flow's KLayout DRC and LVS were not run.
+- The layout of the reworked bank was made from commit 7a51d2c, whose correlator front differs from this release only in the comparison that ends a block (all ones against the count of the last word), which is the same logic at 128 words per block. It passed every criterion of `make pnr-trk` and the cell limit of its own synthesis. Its gate-level tests on the layout's own netlist passed (gl_trk_reset_x with 4,919 checks, gl_trk_single with 1,947 checks in 374 s). The flow's KLayout DRC and LVS were not run. The least hold slack is +0.061 ns at the fast corner.
 - `make pnr` now also judges the cell limit of each layout's own synthesis and runs the gate-level tests on that netlist. `make pnr-acq` was not run again after that change. The acquisition engine's RTL, configuration and SDC are unchanged since its last layout, whose figures are given above, and `make synth-acq` gives 29,355 cells.
 - The registers unit was merged into one module of 1,077 lines in rtl/trk/ga_trk_regs.v, over the house limit of about 600 lines of logic per file. Kept as five modules it synthesizes to 311 cells more, because the flow synthesizes each module on its own, and that would leave 99 cells of margin.
 - An update of the loop engine now takes up to 99 cycles (LOAD.UPDATE, `make test-trk_multi`), against 75 before the rework and at most 128 allowed. A command can wait behind an update that long, and the earlier probe of the 200-cycle take bound of interface datasheet 5.1 (worst take 64 cycles) was not repeated on this RTL.
