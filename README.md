@@ -253,5 +253,5 @@ Each line names an open item and its reason.
 - Several cover points of the bank are thin: c_reset_running has 1 hit, c_cmd_state 2, c_cmd_take_at_row0 3 (trk_cov_interlock and trk_gap_stale_cmd), and c_tic_arm_at_copy and c_tic_skipped rest on timing sweeps of trk_cov_tic alone, so a retimed RTL can lose them (the target then fails). The checker cover c_saturate of the lane accumulators (the early in-phase sum at its limit) is never hit, because it needs the early replica held on the code edge, and it is listed but not judged. Two coverage exclusions rest on reasoning, not proof: the two LOAD counters held at their maximum.
 - The gate-level test of the bank keeps its channel in PULL_IN over 13 ms at one sample per cycle. TRACK, LOST, commands other than START, windows, writes under traffic, overrun and a full FIFO are not run on the netlist. The netlist it simulates holds the clock gates of the synthesis script, and the run shows that no zero-delay race between gated and ungated flops changes a result in that test.
 - The tracking model prints a warning when a sample and a CMD write land in the same cycle, because the testbench passes the count of the last sample before that cycle (interface datasheet 5.5) while the model has already taken that cycle's sample. The results are unaffected.
-- `.ci/run` on a clean clone with an empty HOME passed in 16 minutes on 8 cores, with the tracking bank's acceptance runs beside it for 2 of them: lint, elab, all 78 registered tests, coverage and formal of both blocks, and the tracking bank's mutants (32 of 34 killed, 2 proved). A run beside a layout took 44 minutes, which is over the half hour that CI aims at. The acquisition engine's mutant rows run outside CI (`make mutants-acq`), because the engine's RTL has not changed since release 1.0, and they were not run for this release.
+- `.ci/run` on a clean clone with an empty HOME (commit 33cdb3e, only documents changed after it) passed in 83 minutes on 8 cores beside a layout run: lint, elab, all 79 registered tests, coverage and formal of both blocks, and the tracking bank's mutants (32 of 34 killed, 2 proved). That is well over the half hour that CI aims at, and the long report flow cover alone takes about 26 minutes of it. Run alone it is expected to be shorter, which was not measured. The acquisition engine's mutant rows run outside CI (`make mutants-acq`), because the engine's RTL has not changed since release 1.0, and they were not run for this release.
 - The tracking mutant rows T60 to T63 were written by hand, while the requirements have mutant lines drawn by a script. They put back the old drop rule of the loop engine and the three parts of the interlock change. dv/mutants/run_one counts a row as killed on any FAIL line of its test, so a simulator crash would count as a kill, and it has no wall-clock limit. Every KILLED log of the tracking rows was read after a run of this release and holds a TB FAIL line or an assertion message.
